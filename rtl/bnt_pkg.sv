@@ -1,0 +1,304 @@
+package bnt_pkg;
+
+  // field
+  localparam int unsigned SLOT_W = 256;
+  localparam int unsigned SLOT_BYTES = SLOT_W / 8;
+  localparam logic [255:0] BLS_P =
+      256'h73eda753299d7d483339d80809a1d80553bda402fffe5bfeffffffff00000001;
+  localparam logic [255:0] BLS_Q =
+      256'h3d443ab0d7bf2839181b2c170004ec0653ba5bfffffe5bfdfffffffeffffffff;
+  localparam int unsigned MAX_LOG_N_LIMIT = 24;
+  localparam int unsigned LOG_N_W = 5;
+
+  // pipeline latencies, identical at every field width
+  localparam int unsigned MUL_LATENCY = 28;
+  localparam int unsigned LANE_LATENCY = MUL_LATENCY + 2;
+  localparam int unsigned SPAD_RD_LATENCY = 2;
+  localparam int unsigned TW_RD_LATENCY = 2;
+
+  // bus
+  localparam int unsigned AXI_ADDR_W = 64;
+  localparam int unsigned AXI_DATA_W = 512;
+  localparam int unsigned AXI_STRB_W = AXI_DATA_W / 8;
+  localparam int unsigned AXI_ID_W = 5;
+  localparam int unsigned AXI_BEAT_BYTES = AXI_DATA_W / 8;
+  localparam int unsigned ELEMS_PER_BEAT = AXI_DATA_W / SLOT_W;
+  localparam logic [AXI_ID_W-1:0] DESC_TAG = '1;
+  localparam int unsigned APB_ADDR_W = 12;
+  localparam int unsigned APB_DATA_W = 32;
+
+  localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
+  localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
+  localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
+  localparam logic [1:0] AXI_BURST_INCR = 2'b01;
+
+  // jobs
+  localparam int unsigned JOB_ID_W = 2;
+  localparam int unsigned JOB_SLOTS = 1 << JOB_ID_W;
+  localparam int unsigned JOBS_IN_FLIGHT = 3;
+  localparam int unsigned DESC_BYTES = 128;
+  localparam int unsigned DESC_W = DESC_BYTES * 8;
+  localparam int unsigned RING_IDX_W = 16;
+  localparam int unsigned INDEX_W = 24;
+
+  typedef enum logic [1:0] {
+    OP_FORWARD   = 2'd0,
+    OP_INVERSE   = 2'd1,
+    OP_POINTWISE = 2'd2,
+    OP_RESERVED  = 2'd3
+  } opcode_e;
+
+  typedef enum logic [3:0] {
+    ST_PENDING       = 4'd0,
+    ST_DONE          = 4'd1,
+    ST_BAD_ROOT      = 4'd2,
+    ST_NON_CANONICAL = 4'd3,
+    ST_AXI_ERROR     = 4'd4,
+    ST_ABORTED       = 4'd5,
+    ST_BAD_DESC      = 4'd6
+  } status_code_e;
+
+  typedef struct packed {
+    opcode_e               opcode;
+    logic                  coset;
+    logic                  layout;
+    logic [LOG_N_W-1:0]    log_n;
+    logic                  irq;
+    logic [AXI_ADDR_W-1:0] src;
+    logic [AXI_ADDR_W-1:0] dst;
+    logic [AXI_ADDR_W-1:0] src2;
+    logic [SLOT_W-1:0]     root;
+    logic [SLOT_W-1:0]     coset_gen;
+  } desc_t;
+
+  typedef struct packed {
+    status_code_e          code;
+    logic                  axi_write;
+    logic [1:0]            axi_resp;
+    logic [INDEX_W-1:0]    index;
+    logic [AXI_ADDR_W-1:0] err_addr;
+  } job_status_t;
+
+  // job handed from the command queue to the sequencer
+  typedef struct packed {
+    logic [JOB_ID_W-1:0]  slot;
+    desc_t                desc;
+    logic [JOB_SLOTS-1:0] wait_load;
+    logic [JOB_SLOTS-1:0] wait_store;
+  } job_t;
+
+  // dma transfer between memory and a scratchpad or twiddle buffer
+  typedef struct packed {
+    logic [JOB_ID_W-1:0]   slot;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [LOG_N_W-1:0]    log_n;
+    logic                  buf_sel;
+    logic                  to_twiddle;
+    logic                  bitrev;
+  } dma_req_t;
+
+  typedef struct packed {
+    logic [JOB_ID_W-1:0] slot;
+    job_status_t         status;
+  } dma_done_t;
+
+  // twiddle table build
+  typedef struct packed {
+    logic [JOB_ID_W-1:0] slot;
+    logic [SLOT_W-1:0]   root;
+    logic [LOG_N_W-1:0]  log_n;
+    logic                stage_buf;
+    logic                factor_en;
+    logic                factor_buf;
+    logic [SLOT_W-1:0]   factor_start;
+    logic [SLOT_W-1:0]   factor_step;
+    logic                factor_bitrev;
+  } tw_req_t;
+
+  // compute pass over one scratchpad buffer
+  typedef struct packed {
+    logic [JOB_ID_W-1:0] slot;
+    logic                buf_sel;
+    logic [LOG_N_W-1:0]  log_n;
+    logic                dif;
+    logic                pre_scale;
+    logic                post_scale;
+    logic                skip_stages;
+    logic                scale_table;
+    logic [SLOT_W-1:0]   scale_const;
+    logic                stage_buf;
+    logic                factor_buf;
+  } cmp_req_t;
+
+  typedef enum logic [1:0] {
+    LANE_DIT   = 2'd0,
+    LANE_DIF   = 2'd1,
+    LANE_SCALE = 2'd2
+  } lane_mode_e;
+
+  // descriptor image, little-endian bytes of the two beats
+  localparam int unsigned DESC_CTRL_LSB = 0;
+  localparam int unsigned DESC_STATUS_LSB = 32;
+  localparam int unsigned DESC_ERR_ADDR_LSB = 64;
+  localparam int unsigned DESC_SRC_LSB = 128;
+  localparam int unsigned DESC_DST_LSB = 192;
+  localparam int unsigned DESC_SRC2_LSB = 256;
+  localparam int unsigned DESC_ROOT_LSB = 512;
+  localparam int unsigned DESC_GEN_LSB = 768;
+
+  function automatic desc_t desc_decode(input logic [DESC_W-1:0] raw);
+    desc_t d;
+    d.opcode    = opcode_e'(raw[DESC_CTRL_LSB+:2]);
+    d.coset     = raw[DESC_CTRL_LSB+2];
+    d.layout    = raw[DESC_CTRL_LSB+3];
+    d.log_n     = raw[DESC_CTRL_LSB+4+:LOG_N_W];
+    d.irq       = raw[DESC_CTRL_LSB+9];
+    d.src       = raw[DESC_SRC_LSB+:AXI_ADDR_W];
+    d.dst       = raw[DESC_DST_LSB+:AXI_ADDR_W];
+    d.src2      = raw[DESC_SRC2_LSB+:AXI_ADDR_W];
+    d.root      = raw[DESC_ROOT_LSB+:SLOT_W];
+    d.coset_gen = raw[DESC_GEN_LSB+:SLOT_W];
+    return d;
+  endfunction
+
+  // status word at descriptor byte 4, error address at byte 8
+  function automatic logic [31:0] status_word(input job_status_t s);
+    return {s.index, 1'b0, s.axi_resp, s.axi_write, s.code};
+  endfunction
+
+  // constant arithmetic, evaluated at elaboration only
+
+  function automatic logic [255:0] field_mask(input int unsigned width);
+    logic [255:0] m;
+    m = '0;
+    for (int i = 0; i < 256; i++) begin
+      if (i < width) m[i] = 1'b1;
+    end
+    return m;
+  endfunction
+
+  function automatic logic [255:0] mod_double(input logic [255:0] x, input logic [255:0] p);
+    logic [256:0] t;
+    t = {x, 1'b0};
+    if (t >= {1'b0, p}) t = t - {1'b0, p};
+    return t[255:0];
+  endfunction
+
+  // 2^k mod p
+  function automatic logic [255:0] pow2_mod(input int unsigned k, input logic [255:0] p);
+    logic [255:0] x;
+    x = 256'd1;
+    for (int i = 0; i < 512; i++) begin
+      if (i < k) x = mod_double(x, p);
+    end
+    return x;
+  endfunction
+
+  // -p^-1 mod 2^width, newton iteration doubles the correct bits each round
+  function automatic logic [255:0] mont_q(input logic [255:0] p, input int unsigned width);
+    logic [255:0] inv;
+    inv = 256'd1;
+    for (int i = 0; i < 9; i++) begin
+      inv = inv * (256'd2 - p * inv);
+    end
+    return (~inv + 256'd1) & field_mask(width);
+  endfunction
+
+  function automatic logic [255:0] r_mod_p(input logic [255:0] p, input int unsigned width);
+    return pow2_mod(width, p);
+  endfunction
+
+  // montgomery form of -1
+  function automatic logic [255:0] mont_minus_one(input logic [255:0] p,
+                                                  input int unsigned width);
+    return p - r_mod_p(p, width);
+  endfunction
+
+  // montgomery form of 2^-n, which is 2^(width-n) mod p
+  function automatic logic [255:0] mont_inv_pow2(input logic [255:0] p,
+                                                 input int unsigned width,
+                                                 input int unsigned n);
+    return pow2_mod(width - n, p);
+  endfunction
+
+  function automatic logic [MAX_LOG_N_LIMIT:0][255:0] ninv_table(input logic [255:0] p,
+                                                                 input int unsigned width);
+    logic [MAX_LOG_N_LIMIT:0][255:0] t;
+    for (int n = 0; n <= MAX_LOG_N_LIMIT; n++) begin
+      t[n] = mont_inv_pow2(p, width, n);
+    end
+    return t;
+  endfunction
+
+  function automatic int unsigned two_adicity(input logic [255:0] p);
+    logic [255:0] x;
+    int unsigned k;
+    x = p - 256'd1;
+    k = 0;
+    for (int i = 0; i < 256; i++) begin
+      if (x[i] == 1'b0 && k == i) k = i + 1;
+    end
+    return k;
+  endfunction
+
+  // non-adjacent form digits: value = sum(pos) - sum(neg)
+  function automatic logic [256:0] csd_pos(input logic [255:0] x);
+    logic [257:0] k;
+    logic [256:0] pos;
+    k = {2'b00, x};
+    pos = '0;
+    for (int i = 0; i < 257; i++) begin
+      if (k[0]) begin
+        if (k[1]) k = k + 258'd1;
+        else begin
+          pos[i] = 1'b1;
+          k = k - 258'd1;
+        end
+      end
+      k = k >> 1;
+    end
+    return pos;
+  endfunction
+
+  function automatic logic [256:0] csd_neg(input logic [255:0] x);
+    logic [257:0] k;
+    logic [256:0] neg;
+    k = {2'b00, x};
+    neg = '0;
+    for (int i = 0; i < 257; i++) begin
+      if (k[0]) begin
+        if (k[1]) begin
+          neg[i] = 1'b1;
+          k = k + 258'd1;
+        end else k = k - 258'd1;
+      end
+      k = k >> 1;
+    end
+    return neg;
+  endfunction
+
+  function automatic int unsigned popcount257(input logic [256:0] x);
+    int unsigned c;
+    c = 0;
+    for (int i = 0; i < 257; i++) c += int'(x[i]);
+    return c;
+  endfunction
+
+  function automatic int unsigned max_log_n(input logic [255:0] p, input int unsigned log_onchip);
+    int unsigned m;
+    m = MAX_LOG_N_LIMIT;
+    if (two_adicity(p) < m) m = two_adicity(p);
+    if (3 * log_onchip - 6 < m) m = 3 * log_onchip - 6;
+    return m;
+  endfunction
+
+  function automatic logic [11:0] bitrev12(input logic [11:0] x, input int unsigned n);
+    logic [11:0] r;
+    r = '0;
+    for (int i = 0; i < 12; i++) begin
+      if (i < n) r[i] = x[n-1-i];
+    end
+    return r;
+  endfunction
+
+endpackage
