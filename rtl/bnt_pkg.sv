@@ -12,7 +12,7 @@ package bnt_pkg;
 
   // pipeline latencies, identical at every field width
   localparam int unsigned MUL_LATENCY = 28;
-  localparam int unsigned LANE_LATENCY = MUL_LATENCY + 2;
+  localparam int unsigned LANE_LATENCY = MUL_LATENCY + 6;
   localparam int unsigned SPAD_RD_LATENCY = 2;
   localparam int unsigned TW_RD_LATENCY = 2;
 
