@@ -1,0 +1,30 @@
+# tool commands used by the Makefile
+
+SIM_TOOL ?= poppy
+SYNTH_TOOL ?= gatesyn
+VERILATOR ?= verilator
+SLANG ?= slang
+
+# unit benches
+# $(call SIM_RUN,top,module with a random start state,seed) followed by files, -G and plusargs
+SIM_RUN = $(SIM_TOOL) sim --top $(1) --seed $(3) --two-state=random:$(3) --two-state-module $(2)
+
+# top-level runs, filled in per case by dv/run_top.py
+TOP_SIM_BUILD =
+TOP_SIM_RUN = $(SIM_TOOL) sim -F rtl/bnt.f -F dv/tb/tb.f --top tb_top \
+  --seed {seed} --two-state=random:{seed} --two-state-module bnt_top \
+  --cache {build} {params} +script={script} +max_cycles={max_cycles}
+
+TOP_VLT_BUILD = $(VERILATOR) --binary --timing --assert -Wno-fatal -O2 \
+  --x-assign unique --x-initial unique -F rtl/bnt.f -F dv/tb/tb.f \
+  --top-module tb_top {params} -Mdir {build} -o Vtb_top
+TOP_VLT_RUN = {build}/Vtb_top +verilator+seed+{seed} +verilator+rand+reset+2 \
+  +script={script} +max_cycles={max_cycles}
+
+# lint
+LINT_VERILATOR = $(VERILATOR) --lint-only -Wall --top-module bnt_top
+LINT_SLANG = $(SLANG) --top bnt_top -Weverything -Werror
+ELAB_LINT = $(SYNTH_TOOL) lint --top bnt_top --rules chip --no-latches
+
+# synthesis, settings passed as SYNTH_* variables in the environment
+SYNTH = $(SYNTH_TOOL) tools/synth.tcl
