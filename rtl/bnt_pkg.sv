@@ -301,4 +301,196 @@ package bnt_pkg;
     return r;
   endfunction
 
+  // multiplier constants
+
+  localparam int unsigned MUL_TREE_LEVELS_PER_STAGE = 4;
+  localparam int unsigned MUL_ADD_W = 136;
+  localparam int unsigned MUL_SPLIT_LEVELS = 3;
+  localparam int unsigned MUL_LEAVES = 27;
+  localparam int unsigned MUL_TERMS = 8;
+  localparam int unsigned MUL_PRODUCT_ROWS = 125;
+  localparam int unsigned MUL_ROUND_MIN_K = 8;
+
+  function automatic int unsigned mul_tree_rows(input int unsigned rows, input int unsigned level);
+    int unsigned n;
+    n = rows;
+    for (int i = 0; i < 64; i++) begin
+      if (i < level && n > 2) n = 2 * (n / 3) + n % 3;
+    end
+    return n;
+  endfunction
+
+  function automatic int unsigned mul_tree_levels(input int unsigned rows);
+    int unsigned levels;
+    levels = 0;
+    for (int i = 0; i < 64; i++) begin
+      if (mul_tree_rows(rows, i) > 2) levels = i + 1;
+    end
+    return levels;
+  endfunction
+
+  function automatic int unsigned mul_tree_stages(input int unsigned rows);
+    return (mul_tree_levels(rows) + MUL_TREE_LEVELS_PER_STAGE - 1) / MUL_TREE_LEVELS_PER_STAGE;
+  endfunction
+
+  function automatic int unsigned mul_add_stages(input int unsigned width);
+    return (width + MUL_ADD_W - 1) / MUL_ADD_W;
+  endfunction
+
+  function automatic int unsigned mul_leaf_w(input int unsigned width);
+    return width / 8 + MUL_SPLIT_LEVELS;
+  endfunction
+
+  // set bits of digits below position
+  function automatic int unsigned mul_digits_below(input logic [256:0] digits,
+                                                   input int unsigned position);
+    int unsigned n;
+    n = 0;
+    for (int i = 0; i < 257; i++) begin
+      if (i < position && digits[i]) n++;
+    end
+    return n;
+  endfunction
+
+  // Rounding columns kept below the field width. The dropped columns of every row sum to
+  // less than rows * 2^(width-k), which must stay below 2^width for the ceiling to be exact.
+  function automatic int unsigned mul_round_k(input logic [255:0] p);
+    int unsigned rows;
+    int unsigned k;
+    rows = popcount257(csd_pos(p)) + popcount257(csd_neg(p)) + 2;
+    k = MUL_ROUND_MIN_K;
+    for (int i = 0; i < 16; i++) begin
+      if ((1 << k) < rows) k++;
+    end
+    return k;
+  endfunction
+
+  // karatsuba leaf digits: 0 low half, 1 high half, 2 half sum
+  function automatic int unsigned mul_leaf_digit(input int unsigned leaf, input int unsigned level);
+    int unsigned d;
+    d = leaf;
+    for (int i = 0; i < 2; i++) begin
+      if (i < 2 - level) d = d / 3;
+    end
+    return d % 3;
+  endfunction
+
+  function automatic bit mul_term_valid(input int unsigned leaf, input int unsigned term);
+    bit ok;
+    ok = 1'b1;
+    for (int level = 0; level < 3; level++) begin
+      if (mul_leaf_digit(leaf, level) == 2 && term[2-level]) ok = 1'b0;
+    end
+    return ok;
+  endfunction
+
+  function automatic bit mul_term_negative(input int unsigned leaf, input int unsigned term);
+    bit negative;
+    negative = 1'b0;
+    for (int level = 0; level < 3; level++) begin
+      if (mul_leaf_digit(leaf, level) != 2 && term[2-level]) negative = !negative;
+    end
+    return negative;
+  endfunction
+
+  // low: 1 - 2^h, high: 2^2h - 2^h, sum: 2^h
+  function automatic int unsigned mul_term_offset(input int unsigned width, input int unsigned leaf,
+                                                  input int unsigned term);
+    int unsigned offset;
+    int unsigned half;
+    offset = 0;
+    for (int level = 0; level < 3; level++) begin
+      half = width >> (level + 1);
+      if (mul_leaf_digit(leaf, level) == 2 || term[2-level]) offset += half;
+      else if (mul_leaf_digit(leaf, level) == 1) offset += 2 * half;
+    end
+    return offset;
+  endfunction
+
+  function automatic int unsigned mul_term_row(input int unsigned leaf, input int unsigned term);
+    int unsigned row;
+    row = 0;
+    for (int i = 0; i < MUL_LEAVES * MUL_TERMS; i++) begin
+      if (i < leaf * MUL_TERMS + term && mul_term_valid(i / MUL_TERMS, i % MUL_TERMS)) row++;
+    end
+    return row;
+  endfunction
+
+  // complemented leaf rows leave 2^offset - 2^(offset + 2 * leaf width) each
+  function automatic logic [511:0] mul_product_const(input int unsigned width);
+    logic [511:0] k;
+    int unsigned offset;
+    k = '0;
+    for (int leaf = 0; leaf < MUL_LEAVES; leaf++) begin
+      for (int term = 0; term < MUL_TERMS; term++) begin
+        if (mul_term_valid(leaf, term) && mul_term_negative(leaf, term)) begin
+          offset = mul_term_offset(width, leaf, term);
+          k = k + (512'd1 << offset) - (512'd1 << (offset + 2 * mul_leaf_w(width)));
+        end
+      end
+    end
+    return k & ~(~512'd0 << (2 * width));
+  endfunction
+
+  function automatic logic [255:0] mul_low_const(input logic [255:0] q, input int unsigned width);
+    logic [256:0] negative;
+    logic [255:0] k;
+    negative = csd_neg(q);
+    k = '0;
+    for (int i = 0; i < 256; i++) begin
+      if (i < width && negative[i]) k = k + (256'd1 << i);
+    end
+    return k & field_mask(width);
+  endfunction
+
+  // sign extension of the negative rows, shifted down past the dropped columns, plus the
+  // rounding constant 2^k - 1
+  function automatic logic [511:0] mul_reduce_const(input logic [255:0] p,
+                                                    input int unsigned width);
+    logic [256:0] negative;
+    logic [511:0] k;
+    int unsigned round;
+    negative = csd_neg(p);
+    round = mul_round_k(p);
+    k = '0;
+    for (int i = 0; i < 256; i++) begin
+      if (negative[i]) k = k + (512'd1 << i) - (512'd1 << (i + width));
+    end
+    k = k & ~(~512'd0 << (2 * width));
+    k = (k >> (width - round)) + (512'd1 << round) - 512'd1;
+    return k & ~(~512'd0 << (width + round));
+  endfunction
+
+  // -p * 2^k in width + k + 1 bits
+  function automatic logic [511:0] mul_minus_p(input logic [255:0] p, input int unsigned width);
+    logic [511:0] k;
+    int unsigned round;
+    round = mul_round_k(p);
+    k = ~({256'd0, p} << round) + 512'd1;
+    return k & ~(~512'd0 << (width + round + 1));
+  endfunction
+
+  function automatic int unsigned mul_product_latency(input int unsigned width);
+    int unsigned leaf;
+    int unsigned merge;
+    leaf  = mul_tree_stages(mul_leaf_w(width)) + mul_add_stages(2 * mul_leaf_w(width));
+    merge = mul_tree_stages(MUL_PRODUCT_ROWS + 1) + mul_add_stages(width);
+    return MUL_SPLIT_LEVELS + leaf + merge;
+  endfunction
+
+  function automatic int unsigned mul_low_latency(input int unsigned width, input logic [255:0] p);
+    logic [255:0] q;
+    int unsigned rows;
+    q = mont_q(p, width);
+    rows = mul_digits_below(csd_pos(q), width) + mul_digits_below(csd_neg(q), width) + 1;
+    return mul_tree_stages(rows) + mul_add_stages(width);
+  endfunction
+
+  function automatic int unsigned mul_reduce_latency(input int unsigned width,
+                                                     input logic [255:0] p);
+    int unsigned rows;
+    rows = popcount257(csd_pos(p)) + popcount257(csd_neg(p)) + 2;
+    return mul_tree_stages(rows) + mul_add_stages(width + mul_round_k(p) + 1) + 1;
+  endfunction
+
 endpackage
