@@ -1,0 +1,308 @@
+module bnt_csr
+  import bnt_pkg::*;
+#(
+    parameter int unsigned LANES = 4,
+    parameter int unsigned LOG_ONCHIP = 12,
+    parameter int unsigned FIELD_W = 256,
+    parameter int unsigned MAX_LOG_N = 12
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input  logic                  i_psel,
+    input  logic                  i_penable,
+    input  logic                  i_pwrite,
+    // bits 1:0 of the byte address are ignored
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [APB_ADDR_W-1:0] i_paddr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic [APB_DATA_W-1:0] i_pwdata,
+    output logic [APB_DATA_W-1:0] o_prdata,
+    output logic                  o_pready,
+    output logic                  o_pslverr,
+
+    output logic                  o_enable,
+    output logic                  o_abort,
+    output logic [AXI_ADDR_W-1:0] o_ring_base,
+    output logic [RING_IDX_W-1:0] o_ring_size,
+    output logic [RING_IDX_W-1:0] o_ring_head,
+    output logic                  o_ring_reset,
+
+    input logic [RING_IDX_W-1:0] i_ring_tail,
+    input logic                  i_busy,
+    input logic [           2:0] i_jobs,
+
+    input logic                  i_complete_valid,
+    input logic [          31:0] i_complete_status,
+    input logic [RING_IDX_W-1:0] i_complete_index,
+    input logic                  i_complete_irq,
+
+    input logic                  i_qerr_valid,
+    input logic                  i_qerr_channel,
+    input logic [           1:0] i_qerr_resp,
+    input logic [RING_IDX_W-1:0] i_qerr_index,
+    input logic [AXI_ADDR_W-1:0] i_qerr_addr,
+
+    input logic [2:0] i_lane_ops,
+
+    output logic o_irq
+);
+
+  localparam logic [31:0] BLOCK_ID = 32'h424E5401;
+  localparam int unsigned PERF_W = 64;
+  localparam int unsigned IRQ_BITS = 3;
+  localparam int unsigned IRQ_JOB_DONE = 0;
+  localparam int unsigned IRQ_JOB_ERROR = 1;
+  localparam int unsigned IRQ_QUEUE_ERROR = 2;
+  localparam int unsigned RING_BASE_LSB = 7;
+
+  typedef enum logic [9:0] {
+    REG_ID               = 10'h000,
+    REG_CAPS             = 10'h001,
+    REG_FIELD            = 10'h002,
+    REG_CTRL             = 10'h004,
+    REG_STATUS           = 10'h005,
+    REG_RING_BASE_LO     = 10'h008,
+    REG_RING_BASE_HI     = 10'h009,
+    REG_RING_SIZE        = 10'h00A,
+    REG_RING_HEAD        = 10'h00B,
+    REG_RING_TAIL        = 10'h00C,
+    REG_IRQ_STATUS       = 10'h010,
+    REG_IRQ_ENABLE       = 10'h011,
+    REG_LAST_STATUS      = 10'h012,
+    REG_LAST_INDEX       = 10'h013,
+    REG_QERR_INFO        = 10'h014,
+    REG_QERR_ADDR_LO     = 10'h015,
+    REG_QERR_ADDR_HI     = 10'h016,
+    REG_PERF_CYCLES_LO   = 10'h018,
+    REG_PERF_CYCLES_HI   = 10'h019,
+    REG_PERF_LANE_OPS_LO = 10'h01A,
+    REG_PERF_LANE_OPS_HI = 10'h01B,
+    REG_PERF_JOBS        = 10'h01C,
+    REG_PERF_CTRL        = 10'h01D
+  } reg_e;
+
+  localparam logic [7:0] CAPS_LANES = 8'(LANES);
+  localparam logic [7:0] CAPS_LOG_ONCHIP = 8'(LOG_ONCHIP);
+  localparam logic [7:0] CAPS_MAX_LOG_N = 8'(MAX_LOG_N);
+  localparam logic [15:0] FIELD_WIDTH = 16'(FIELD_W);
+
+  logic                  enable_r;
+  logic                  enable_nxt;
+  logic                  queue_error_r;
+  logic                  queue_error_nxt;
+  logic [AXI_ADDR_W-1:0] ring_base_r;
+  logic [AXI_ADDR_W-1:0] ring_base_nxt;
+  logic [RING_IDX_W-1:0] ring_size_r;
+  logic [RING_IDX_W-1:0] ring_size_nxt;
+  logic [RING_IDX_W-1:0] ring_head_r;
+  logic [RING_IDX_W-1:0] ring_head_nxt;
+  logic [  IRQ_BITS-1:0] irq_status_r;
+  logic [  IRQ_BITS-1:0] irq_status_nxt;
+  logic [  IRQ_BITS-1:0] irq_enable_r;
+  logic [  IRQ_BITS-1:0] irq_enable_nxt;
+  logic [  IRQ_BITS-1:0] irq_set;
+  logic                  irq_r;
+  logic [          31:0] last_status_r;
+  logic [RING_IDX_W-1:0] last_index_r;
+  logic                  qerr_channel_r;
+  logic [           1:0] qerr_resp_r;
+  logic [RING_IDX_W-1:0] qerr_index_r;
+  logic [AXI_ADDR_W-1:0] qerr_addr_r;
+  logic [    PERF_W-1:0] perf_cycles_r;
+  logic [    PERF_W-1:0] perf_lane_ops_r;
+  logic [          31:0] perf_jobs_r;
+  logic                  abort_r;
+  logic                  ring_reset_r;
+
+  logic                  access;
+  logic                  write;
+  logic                  mapped;
+  logic [           9:0] word;
+  logic [APB_DATA_W-1:0] read_data;
+  logic                  ring_cfg_ok;
+  logic                  write_ctrl;
+  logic                  write_abort;
+  logic                  write_size;
+  logic                  perf_clear;
+
+  // apb decode
+  assign access = i_psel && i_penable;
+  assign write  = access && i_pwrite && mapped;
+  assign word   = i_paddr[APB_ADDR_W-1:2];
+
+  always_comb begin
+    mapped = 1'b1;
+    read_data = '0;
+    unique case (word)
+      REG_ID: read_data = BLOCK_ID;
+      REG_CAPS: read_data = {8'd0, CAPS_MAX_LOG_N, CAPS_LOG_ONCHIP, CAPS_LANES};
+      REG_FIELD: read_data = {16'd0, FIELD_WIDTH};
+      REG_CTRL: read_data = {31'd0, enable_r};
+      REG_STATUS: read_data = {25'd0, i_jobs, 2'd0, queue_error_r, i_busy};
+      REG_RING_BASE_LO: read_data = {ring_base_r[31:RING_BASE_LSB], 7'd0};
+      REG_RING_BASE_HI: read_data = ring_base_r[63:32];
+      REG_RING_SIZE: read_data = {16'd0, ring_size_r};
+      REG_RING_HEAD: read_data = {16'd0, ring_head_r};
+      REG_RING_TAIL: read_data = {16'd0, i_ring_tail};
+      REG_IRQ_STATUS: read_data = {29'd0, irq_status_r};
+      REG_IRQ_ENABLE: read_data = {29'd0, irq_enable_r};
+      REG_LAST_STATUS: read_data = last_status_r;
+      REG_LAST_INDEX: read_data = {16'd0, last_index_r};
+      REG_QERR_INFO: read_data = {qerr_index_r, 13'd0, qerr_resp_r, qerr_channel_r};
+      REG_QERR_ADDR_LO: read_data = qerr_addr_r[31:0];
+      REG_QERR_ADDR_HI: read_data = qerr_addr_r[63:32];
+      REG_PERF_CYCLES_LO: read_data = perf_cycles_r[31:0];
+      REG_PERF_CYCLES_HI: read_data = perf_cycles_r[63:32];
+      REG_PERF_LANE_OPS_LO: read_data = perf_lane_ops_r[31:0];
+      REG_PERF_LANE_OPS_HI: read_data = perf_lane_ops_r[63:32];
+      REG_PERF_JOBS: read_data = perf_jobs_r;
+      REG_PERF_CTRL: read_data = '0;
+      default: mapped = 1'b0;
+    endcase
+  end
+
+  assign o_prdata = (access && !i_pwrite && mapped) ? read_data : '0;
+  assign o_pready = i_rst_n;
+  assign o_pslverr = access && !mapped;
+
+  // control and ring
+  assign ring_cfg_ok = !enable_r && !i_busy;
+  assign write_ctrl = write && word == REG_CTRL;
+  assign write_abort = write_ctrl && i_pwdata[1];
+  assign write_size = write && word == REG_RING_SIZE && ring_cfg_ok;
+  assign perf_clear = write && word == REG_PERF_CTRL && i_pwdata[0];
+
+  always_comb begin
+    enable_nxt = enable_r;
+    queue_error_nxt = queue_error_r;
+    if (write_ctrl) begin
+      enable_nxt = i_pwdata[0];
+      if (i_pwdata[0]) queue_error_nxt = 1'b0;
+    end
+    if (write_abort || i_qerr_valid) enable_nxt = 1'b0;
+    if (i_qerr_valid) queue_error_nxt = 1'b1;
+  end
+
+  always_comb begin
+    ring_base_nxt = ring_base_r;
+    ring_size_nxt = ring_size_r;
+    ring_head_nxt = ring_head_r;
+    if (write && ring_cfg_ok && word == REG_RING_BASE_LO) begin
+      ring_base_nxt[31:0] = {i_pwdata[31:RING_BASE_LSB], 7'd0};
+    end
+    if (write && ring_cfg_ok && word == REG_RING_BASE_HI) ring_base_nxt[63:32] = i_pwdata;
+    if (write && word == REG_RING_HEAD && i_pwdata[RING_IDX_W-1:0] < ring_size_r) begin
+      ring_head_nxt = i_pwdata[RING_IDX_W-1:0];
+    end
+    if (write_size) begin
+      ring_size_nxt = i_pwdata[RING_IDX_W-1:0];
+      ring_head_nxt = '0;
+    end
+  end
+
+  // interrupt status, a set wins over a clear in the same cycle
+  always_comb begin
+    irq_set = '0;
+    irq_set[IRQ_JOB_DONE] = i_complete_valid && i_complete_irq && i_complete_status[3:0] == ST_DONE;
+    irq_set[IRQ_JOB_ERROR] = i_complete_valid && i_complete_status[3:0] != ST_DONE;
+    irq_set[IRQ_QUEUE_ERROR] = i_qerr_valid;
+
+    irq_status_nxt = irq_status_r;
+    irq_enable_nxt = irq_enable_r;
+    if (write && word == REG_IRQ_STATUS) irq_status_nxt = irq_status_r & ~i_pwdata[IRQ_BITS-1:0];
+    if (write && word == REG_IRQ_ENABLE) irq_enable_nxt = i_pwdata[IRQ_BITS-1:0];
+    irq_status_nxt = irq_status_nxt | irq_set;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      enable_r <= 1'b0;
+      queue_error_r <= 1'b0;
+      ring_base_r <= '0;
+      ring_size_r <= '0;
+      ring_head_r <= '0;
+      irq_status_r <= '0;
+      irq_enable_r <= '0;
+      irq_r <= 1'b0;
+      abort_r <= 1'b0;
+      ring_reset_r <= 1'b0;
+    end else begin
+      enable_r <= enable_nxt;
+      queue_error_r <= queue_error_nxt;
+      ring_base_r <= ring_base_nxt;
+      ring_size_r <= ring_size_nxt;
+      ring_head_r <= ring_head_nxt;
+      irq_status_r <= irq_status_nxt;
+      irq_enable_r <= irq_enable_nxt;
+      irq_r <= |(irq_status_nxt & irq_enable_nxt);
+      abort_r <= write_abort;
+      ring_reset_r <= write_size;
+    end
+  end
+
+  // completion and queue error records
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_status_r <= '0;
+      last_index_r <= '0;
+      qerr_channel_r <= 1'b0;
+      qerr_resp_r <= '0;
+      qerr_index_r <= '0;
+      qerr_addr_r <= '0;
+    end else begin
+      if (i_complete_valid) begin
+        last_status_r <= i_complete_status;
+        last_index_r  <= i_complete_index;
+      end
+      if (i_qerr_valid) begin
+        qerr_channel_r <= i_qerr_channel;
+        qerr_resp_r <= i_qerr_resp;
+        qerr_index_r <= i_qerr_index;
+        qerr_addr_r <= i_qerr_addr;
+      end
+    end
+  end
+
+  // performance counters
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || perf_clear) begin
+      perf_cycles_r <= '0;
+      perf_lane_ops_r <= '0;
+      perf_jobs_r <= '0;
+    end else begin
+      perf_cycles_r <= perf_cycles_r + PERF_W'(i_busy);
+      perf_lane_ops_r <= perf_lane_ops_r + PERF_W'(i_lane_ops);
+      perf_jobs_r <= perf_jobs_r + 32'(i_complete_valid);
+    end
+  end
+
+  assign o_enable = enable_r;
+  assign o_abort = abort_r;
+  assign o_ring_base = ring_base_r;
+  assign o_ring_size = ring_size_r;
+  assign o_ring_head = ring_head_r;
+  assign o_ring_reset = ring_reset_r;
+  assign o_irq = irq_r;
+
+  // assertions
+  a_abort_clears_enable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_abort |-> !o_enable);
+
+  a_queue_error_clears_enable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_qerr_valid) |-> !o_enable);
+
+  a_irq_level :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq == |(irq_status_r & irq_enable_r));
+
+  a_head_in_ring :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ring_size_r != 0 |-> ring_head_r < ring_size_r);
+
+  a_ring_reset_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ring_reset |-> !o_enable);
+
+  a_no_error_on_mapped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> access);
+
+endmodule
