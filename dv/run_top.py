@@ -1,0 +1,213 @@
+#!/usr/bin/env python3
+"""Run top-level cases: generate each scenario script, build the testbench
+once per parameter set, simulate, and count the cases that pass.
+
+The build and run commands are templates from the Makefile. Their fields
+{params}, {build}, {seed}, {script} and {max_cycles} are filled in per case.
+"""
+
+import argparse
+import concurrent.futures
+import hashlib
+import os
+import re
+import shlex
+import subprocess
+import sys
+from pathlib import Path
+
+RESULT_LINE = re.compile(r"^tb: (\d+) passed, (\d+) failed\s*$", re.MULTILINE)
+FIGURE_LINE = re.compile(r"^(show|period|cycles) .*$", re.MULTILINE)
+
+
+def parse_args():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--cases", default="dv/tests/cases")
+    parser.add_argument("--only", nargs="*", default=[], help="case names to run")
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--gen", default=shlex.quote(sys.executable)
+                        + " dv/model/gen_case.py {case} {out}")
+    parser.add_argument("--build", default="", help="build command template")
+    parser.add_argument("--run", required=True, help="run command template")
+    parser.add_argument("--known", default="dv/known_failures.txt")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--max-cycles", type=int, default=2_000_000)
+    parser.add_argument("--timeout", type=int, default=900, help="seconds per run")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    return parser.parse_args()
+
+
+def read_known(path):
+    known = {}
+    if Path(path).exists():
+        for line in Path(path).read_text().splitlines():
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            name, _, reason = line.partition(" ")
+            if not reason.strip():
+                sys.exit(f"run_top: {path}: {name} has no reason")
+            known[name] = reason.strip()
+    return known
+
+
+def expand(template, fields, params):
+    words = []
+    for word in shlex.split(template):
+        if word == "{params}":
+            words.extend(params)
+        else:
+            words.append(word.format(**fields))
+    return words
+
+
+def run_logged(command, log, timeout):
+    """Run a command into a log file; return (exit code or None on time-out, text)."""
+    with open(log, "w") as handle:
+        handle.write(" ".join(shlex.quote(word) for word in command) + "\n")
+        handle.flush()
+        try:
+            done = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT,
+                                  timeout=timeout)
+            code = done.returncode
+        except subprocess.TimeoutExpired:
+            code = None
+    return code, Path(log).read_text(errors="replace")
+
+
+class Case:
+    def __init__(self, path, out):
+        self.name = path.stem
+        self.path = path
+        self.dir = out / "cases" / self.name
+        self.script = None
+        self.params = []
+        self.key = ""
+        self.verdict = None
+        self.detail = ""
+        self.figures = []
+
+
+def generate(case, args):
+    case.dir.mkdir(parents=True, exist_ok=True)
+    command = expand(args.gen, {"case": str(case.path), "out": str(case.dir)}, [])
+    code, text = run_logged(command, case.dir / "gen.log", args.timeout)
+    if code != 0:
+        return f"generator failed ({'time-out' if code is None else code})"
+    params_files = sorted(case.dir.glob("*.params"))
+    if len(params_files) != 1:
+        return f"expected one .params file, found {len(params_files)}"
+    case.script = params_files[0].with_suffix("")
+    if not case.script.exists():
+        return f"no script beside {params_files[0].name}"
+    for line in params_files[0].read_text().splitlines():
+        line = line.strip()
+        if not line:
+            continue
+        name, sep, value = line.partition("=")
+        if not sep or not name.isidentifier():
+            return f"unparsed line in {params_files[0].name}: {line}"
+        case.params.append(f"-G{name}={value}")
+    case.key = hashlib.sha1(" ".join(sorted(case.params)).encode()).hexdigest()[:12]
+    return ""
+
+
+def build(key, params, args, out):
+    folder = out / "builds" / key
+    folder.mkdir(parents=True, exist_ok=True)
+    if not args.build:
+        return ""
+    command = expand(args.build, {"build": str(folder)}, params)
+    code, _ = run_logged(command, folder / "build.log", args.timeout)
+    if code != 0:
+        return f"build failed ({'time-out' if code is None else code}), see {folder}/build.log"
+    return ""
+
+
+def simulate(case, args, out):
+    fields = {
+        "build": str(out / "builds" / case.key),
+        "seed": str(args.seed),
+        "script": str(case.script.resolve()),
+        "max_cycles": str(args.max_cycles),
+    }
+    command = expand(args.run, fields, case.params)
+    code, text = run_logged(command, case.dir / "sim.log", args.timeout)
+    case.figures = [match.group(0) for match in FIGURE_LINE.finditer(text)]
+    results = RESULT_LINE.findall(text)
+    if code is None:
+        return "fail", f"wall-clock time-out after {args.timeout} s"
+    if not results:
+        return "fail", f"no result line, exit {code}"
+    passed, failed = (int(x) for x in results[-1])
+    summary = f"{passed} checks passed, {failed} failed"
+    if code != 0 or failed or passed == 0:
+        return "fail", f"{summary}, exit {code}"
+    return "pass", summary
+
+
+def main():
+    args = parse_args()
+    out = Path(args.out)
+    out.mkdir(parents=True, exist_ok=True)
+    known = read_known(args.known)
+
+    paths = sorted(Path(args.cases).glob("*.json"))
+    if args.only:
+        wanted = set(args.only)
+        paths = [p for p in paths if p.stem in wanted]
+        missing = wanted - {p.stem for p in paths}
+        if missing:
+            sys.exit(f"run_top: no such case: {' '.join(sorted(missing))}")
+    if not paths:
+        sys.exit(f"run_top: no cases in {args.cases}")
+    cases = [Case(p, out) for p in paths]
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for case, problem in zip(cases, pool.map(lambda c: generate(c, args), cases)):
+            if problem:
+                case.verdict, case.detail = "fail", problem
+
+        # one build per parameter set; without a build step the first run of a
+        # set fills the simulator's cache before the others start
+        ready = [c for c in cases if c.verdict is None]
+        groups = {}
+        for case in ready:
+            groups.setdefault(case.key, []).append(case)
+        builds = {key: pool.submit(build, key, group[0].params, args, out)
+                  for key, group in groups.items()}
+        first = [group[0] for group in groups.values()] if not args.build else []
+        for key, future in builds.items():
+            problem = future.result()
+            if problem:
+                for case in groups[key]:
+                    case.verdict, case.detail = "fail", problem
+        for phase in (first, [c for c in ready if c not in first]):
+            phase = [c for c in phase if c.verdict is None]
+            for case, result in zip(phase, pool.map(lambda c: simulate(c, args, out), phase)):
+                case.verdict, case.detail = result
+
+    passed = failed = 0
+    unexpected = []
+    for case in cases:
+        tag = case.verdict
+        if case.name in known:
+            tag = "known-fail" if case.verdict == "fail" else "pass, listed as known failure"
+        print(f"{case.name}: {tag}: {case.detail}")
+        for figure in case.figures:
+            print(f"  {figure}")
+        if case.verdict == "pass":
+            passed += 1
+        else:
+            failed += 1
+            if case.name not in known:
+                unexpected.append(case.name)
+    print(f"test: {passed} passed, {failed} failed")
+    if unexpected:
+        print(f"run_top: failures not in {args.known}: {' '.join(unexpected)}")
+        return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
