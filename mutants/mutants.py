@@ -59,6 +59,9 @@ def outside_brackets(text, start):
 def op_invert(code):
     match = re.search(r"\bif\s*\(", code)
     if not match:
+        ternary = re.match(r"^(.*?(?:<=|=)\s*)([^?;=]+?)(\s*\?.*)$", code)
+        if ternary and "?" not in ternary.group(1):
+            return ternary.group(1) + "!(" + ternary.group(2) + ")" + ternary.group(3)
         return None
     depth, start = 0, match.end() - 1
     for index in range(start, len(code)):
@@ -134,9 +137,14 @@ def unit_files(unit):
 def candidates(unit):
     rows = []
     for name in unit_files(unit):
-        for number, line in enumerate((ROOT / name).read_text().splitlines(), 1):
+        lines = (ROOT / name).read_text().splitlines()
+        for number, line in enumerate(lines, 1):
             code = code_of(line)
             if not code.strip() or SKIP.search(code):
+                continue
+
+            # elaboration checks stop the build, so they make no mutants
+            if any(re.search(r"\$(error|fatal)", near) for near in lines[max(number - 4, 0):number + 3]):
                 continue
             if any(operator(code) not in (None, code) for operator in OPERATORS.values()):
                 rows.append(f"{name}:{number}")
