@@ -53,7 +53,10 @@ def code_of(line):
 
 
 def outside_brackets(text, start):
-    return text[:start].count("[") == text[:start].count("]")
+    """True outside index ranges and outside the width of a cast such as (W + 1)'(x)."""
+    if text[:start].count("[") != text[:start].count("]"):
+        return False
+    return not any(cast.start() < start < cast.end() for cast in re.finditer(r"\([^()]*\)'", text))
 
 
 def op_invert(code):
@@ -80,7 +83,7 @@ def op_swap_equal(code):
 
 
 def op_swap_add(code):
-    for match in re.finditer(r"(?<=[\w)\]\s])\s([+-])\s(?=[\w(])", code):
+    for match in re.finditer(r"(?<=[\w)\]}])\s([+-])\s(?=[\w({])", code):
         if outside_brackets(code, match.start()):
             other = "-" if match.group(1) == "+" else "+"
             return code[:match.start(1)] + other + code[match.end(1):]
