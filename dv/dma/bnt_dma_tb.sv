@@ -1,0 +1,975 @@
+module bnt_dma_tb;
+  import bnt_pkg::*;
+
+  parameter int unsigned LOG_ONCHIP = 8;
+  parameter int unsigned FIELD_W = 256;
+  parameter logic [255:0] MODULUS = BLS_P;
+  parameter int unsigned LOADS = 80;
+  parameter int unsigned STORES = 40;
+  parameter int unsigned FETCHES = 40;
+  parameter int unsigned STATUS_WRITES = 40;
+
+  localparam int unsigned ELEMS = 1 << LOG_ONCHIP;
+  localparam int unsigned TARGETS = 4;
+  localparam int unsigned RESET_CYCLES = 4;
+  localparam int unsigned WATCHDOG_CYCLES = 200000;
+  localparam int unsigned FAST_LATENCY = 150;
+  localparam int unsigned FAST_SLACK = 40;
+  localparam logic [255:0] FIELD_MASK = field_mask(FIELD_W);
+
+  typedef struct {
+    logic [AXI_ID_W-1:0]   id;
+    logic [AXI_ADDR_W-1:0] addr;
+    int unsigned           len;
+    int unsigned           beat;
+    longint unsigned       ready;
+    logic [1:0]            resp;
+  } rburst_t;
+
+  typedef struct {
+    logic [AXI_ID_W-1:0]   id;
+    logic [AXI_ADDR_W-1:0] addr;
+    int unsigned           len;
+  } aw_t;
+
+  typedef struct {
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+    logic                  last;
+  } wbeat_t;
+
+  typedef struct {
+    logic [AXI_ID_W-1:0]   id;
+    logic [AXI_ADDR_W-1:0] addr;
+    longint unsigned       ready;
+    logic [1:0]            resp;
+  } bresp_t;
+
+  typedef struct {
+    logic [AXI_ADDR_W-1:0] lo;
+    logic [AXI_ADDR_W-1:0] hi;
+    logic [1:0]            resp;
+  } window_t;
+
+  typedef struct {
+    logic [JOB_ID_W-1:0]   slot;
+    int unsigned           target;
+    logic [AXI_ADDR_W-1:0] base;
+    int unsigned           log_n;
+    logic                  bitrev;
+    status_code_e          code;
+    int unsigned           index;
+    logic [1:0]            resp;
+  } load_t;
+
+  logic clk;
+  logic rst_n;
+  longint unsigned cycle;
+  longint unsigned last_progress;
+  int unsigned errors;
+
+  // dut ports
+  logic [AXI_ID_W-1:0] arid;
+  logic [AXI_ADDR_W-1:0] araddr;
+  logic [7:0] arlen;
+  logic [2:0] arsize;
+  logic [1:0] arburst;
+  logic arvalid;
+  logic arready;
+  logic [AXI_ID_W-1:0] rid;
+  logic [AXI_DATA_W-1:0] rdata;
+  logic [1:0] rresp;
+  logic rlast;
+  logic rvalid;
+  logic rready;
+  logic dfetch_valid;
+  logic [AXI_ADDR_W-1:0] dfetch_addr;
+  logic dfetch_ready;
+  logic desc_valid;
+  logic [AXI_DATA_W-1:0] desc_data;
+  logic desc_last;
+  logic [1:0] desc_resp;
+  logic ld_valid;
+  dma_req_t ld;
+  logic ld_ready;
+  logic ld_done_valid;
+  dma_done_t ld_done;
+  logic sp_wr_valid;
+  logic sp_wr_buf;
+  logic [1:0][LOG_ONCHIP-1:0] sp_wr_addr;
+  logic [1:0][FIELD_W-1:0] sp_wr_data;
+  logic tw_wr_valid;
+  logic tw_wr_buf;
+  logic [1:0][LOG_ONCHIP-1:0] tw_wr_addr;
+  logic [1:0][FIELD_W-1:0] tw_wr_data;
+
+  logic [AXI_ID_W-1:0] awid;
+  logic [AXI_ADDR_W-1:0] awaddr;
+  logic [7:0] awlen;
+  logic [2:0] awsize;
+  logic [1:0] awburst;
+  logic awvalid;
+  logic awready;
+  logic [AXI_DATA_W-1:0] wdata;
+  logic [AXI_STRB_W-1:0] wstrb;
+  logic wlast;
+  logic wvalid;
+  logic wready;
+  logic [AXI_ID_W-1:0] bid;
+  logic [1:0] bresp;
+  logic bvalid;
+  logic bready;
+  logic st_valid;
+  dma_req_t st;
+  logic st_ready;
+  logic st_read_done;
+  logic st_done_valid;
+  dma_done_t st_done;
+  logic sp_rd_valid;
+  logic sp_rd_buf;
+  logic [1:0][LOG_ONCHIP-1:0] sp_rd_addr;
+  logic [1:0][FIELD_W-1:0] sp_rd_data;
+  logic swr_valid;
+  logic [AXI_ADDR_W-1:0] swr_addr;
+  logic [95:0] swr_data;
+  logic swr_ready;
+  logic swr_done_valid;
+  logic [1:0] swr_done_resp;
+
+  // memory and bus model state
+  logic [AXI_DATA_W-1:0] mem[logic [AXI_ADDR_W-1:0]];
+  rburst_t rbursts[$];
+  aw_t aws[$];
+  wbeat_t wbeats[$];
+  int unsigned wbursts_complete;
+  bresp_t bresps[$];
+  window_t read_windows[$];
+  window_t write_windows[$];
+  logic [AXI_ADDR_W-1:0] read_error_log[$];
+  logic [AXI_ADDR_W-1:0] write_error_log[$];
+  logic [31:0] rid_busy;
+  int unsigned ar_ready_pct;
+  int unsigned r_idle_pct;
+  int unsigned r_latency_min;
+  int unsigned r_latency_max;
+  int unsigned aw_ready_pct;
+  int unsigned w_ready_pct;
+  int unsigned b_latency_min;
+  int unsigned b_latency_max;
+  int unsigned max_read_outstanding;
+
+  // scratchpad and twiddle buffers
+  logic [FIELD_W-1:0] load_mem[TARGETS][ELEMS];
+  int unsigned load_count[TARGETS][ELEMS];
+  logic [FIELD_W-1:0] store_mem[2][ELEMS];
+  logic [1:0][FIELD_W-1:0] spad_stage1;
+  logic [1:0][FIELD_W-1:0] spad_stage2;
+
+  // scoreboard
+  load_t loads_pending[$];
+  bit target_busy[TARGETS];
+  logic [AXI_ADDR_W-1:0] next_region;
+  int unsigned loads_done;
+  int unsigned loads_checked_data;
+  int unsigned loads_nc;
+  int unsigned loads_err;
+  int unsigned stores_err;
+  int unsigned status_errs;
+  int unsigned fetch_errs;
+  int unsigned read_done_pulses;
+
+  bnt_dma_rd #(
+      .LOG_ONCHIP(LOG_ONCHIP),
+      .FIELD_W   (FIELD_W),
+      .MODULUS   (MODULUS)
+  ) u_rd (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .o_axi_arid     (arid),
+      .o_axi_araddr   (araddr),
+      .o_axi_arlen    (arlen),
+      .o_axi_arsize   (arsize),
+      .o_axi_arburst  (arburst),
+      .o_axi_arvalid  (arvalid),
+      .i_axi_arready  (arready),
+      .i_axi_rid      (rid),
+      .i_axi_rdata    (rdata),
+      .i_axi_rresp    (rresp),
+      .i_axi_rlast    (rlast),
+      .i_axi_rvalid   (rvalid),
+      .o_axi_rready   (rready),
+      .i_dfetch_valid (dfetch_valid),
+      .i_dfetch_addr  (dfetch_addr),
+      .o_dfetch_ready (dfetch_ready),
+      .o_desc_valid   (desc_valid),
+      .o_desc_data    (desc_data),
+      .o_desc_last    (desc_last),
+      .o_desc_resp    (desc_resp),
+      .i_ld_valid     (ld_valid),
+      .i_ld           (ld),
+      .o_ld_ready     (ld_ready),
+      .o_ld_done_valid(ld_done_valid),
+      .o_ld_done      (ld_done),
+      .o_sp_wr_valid  (sp_wr_valid),
+      .o_sp_wr_buf    (sp_wr_buf),
+      .o_sp_wr_addr   (sp_wr_addr),
+      .o_sp_wr_data   (sp_wr_data),
+      .o_tw_wr_valid  (tw_wr_valid),
+      .o_tw_wr_buf    (tw_wr_buf),
+      .o_tw_wr_addr   (tw_wr_addr),
+      .o_tw_wr_data   (tw_wr_data)
+  );
+
+  bnt_dma_wr #(
+      .LOG_ONCHIP(LOG_ONCHIP),
+      .FIELD_W   (FIELD_W)
+  ) u_wr (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .o_axi_awid      (awid),
+      .o_axi_awaddr    (awaddr),
+      .o_axi_awlen     (awlen),
+      .o_axi_awsize    (awsize),
+      .o_axi_awburst   (awburst),
+      .o_axi_awvalid   (awvalid),
+      .i_axi_awready   (awready),
+      .o_axi_wdata     (wdata),
+      .o_axi_wstrb     (wstrb),
+      .o_axi_wlast     (wlast),
+      .o_axi_wvalid    (wvalid),
+      .i_axi_wready    (wready),
+      .i_axi_bid       (bid),
+      .i_axi_bresp     (bresp),
+      .i_axi_bvalid    (bvalid),
+      .o_axi_bready    (bready),
+      .i_st_valid      (st_valid),
+      .i_st            (st),
+      .o_st_ready      (st_ready),
+      .o_st_read_done  (st_read_done),
+      .o_st_done_valid (st_done_valid),
+      .o_st_done       (st_done),
+      .o_sp_rd_valid   (sp_rd_valid),
+      .o_sp_rd_buf     (sp_rd_buf),
+      .o_sp_rd_addr    (sp_rd_addr),
+      .i_sp_rd_data    (sp_rd_data),
+      .i_swr_valid     (swr_valid),
+      .i_swr_addr      (swr_addr),
+      .i_swr_data      (swr_data),
+      .o_swr_ready     (swr_ready),
+      .o_swr_done_valid(swr_done_valid),
+      .o_swr_done_resp (swr_done_resp)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // helpers
+
+  function automatic bit chance(input int unsigned pct);
+    return ($urandom_range(99) < pct);
+  endfunction
+
+  function automatic logic [AXI_DATA_W-1:0] mem_line(input logic [AXI_ADDR_W-1:0] addr);
+    logic [AXI_ADDR_W-1:0] key;
+    key = addr >> 6;
+    if (mem.exists(key)) return mem[key];
+    return '0;
+  endfunction
+
+  function automatic logic [255:0] mem_slot(input logic [AXI_ADDR_W-1:0] addr);
+    logic [AXI_DATA_W-1:0] line;
+    line = mem_line(addr);
+    return line[addr[5]*256+:256];
+  endfunction
+
+  function automatic void set_slot(input logic [AXI_ADDR_W-1:0] addr, input logic [255:0] value);
+    logic [AXI_DATA_W-1:0] line;
+    line = mem_line(addr);
+    line[addr[5]*256+:256] = value;
+    mem[addr>>6] = line;
+  endfunction
+
+  function automatic logic [255:0] random_wide();
+    logic [255:0] value;
+    for (int i = 0; i < 8; i++) value[i*32+:32] = $urandom();
+    return value;
+  endfunction
+
+  function automatic logic [AXI_DATA_W-1:0] random_line();
+    return {random_wide(), random_wide()};
+  endfunction
+
+  function automatic logic [255:0] random_canonical();
+    return (random_wide() & FIELD_MASK) % MODULUS;
+  endfunction
+
+  function automatic int unsigned rev(input int unsigned x, input int unsigned bits);
+    int unsigned r;
+    r = 0;
+    for (int i = 0; i < bits; i++) if (x[i]) r[bits-1-i] = 1'b1;
+    return r;
+  endfunction
+
+  function automatic logic [1:0] window_resp(
+      input window_t windows[$], input logic [AXI_ADDR_W-1:0] addr, input int unsigned beats);
+    logic [AXI_ADDR_W-1:0] last;
+    last = addr + 64 * beats - 1;
+    foreach (windows[k]) begin
+      if (addr <= windows[k].hi && last >= windows[k].lo) return windows[k].resp;
+    end
+    return AXI_RESP_OKAY;
+  endfunction
+
+  function automatic logic [1:0] random_err();
+    return chance(50) ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
+  endfunction
+
+  // A region starts at a random beat of a page, so bursts meet 4 KiB boundaries at every offset.
+  function automatic logic [AXI_ADDR_W-1:0] alloc(input longint unsigned bytes);
+    logic [AXI_ADDR_W-1:0] base;
+    base = next_region + 64 * $urandom_range(63);
+    next_region = ((base + bytes + 4095) & ~64'hfff) + 4096 * $urandom_range(3);
+    return base;
+  endfunction
+
+  function automatic int unsigned random_log_n();
+    int unsigned pick;
+    pick = $urandom_range(9);
+    if (pick == 0) return 1;
+    if (pick == 1) return 2;
+    if (pick == 2) return LOG_ONCHIP;
+    return $urandom_range(LOG_ONCHIP, 1);
+  endfunction
+
+  task automatic error(input string msg);
+    $error("%0d: %s", cycle, msg);
+    errors++;
+  endtask
+
+  // read side of the memory
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rbursts.delete();
+      rid_busy = '0;
+      arready <= 1'b0;
+      rvalid  <= 1'b0;
+      rid     <= '0;
+      rdata   <= '0;
+      rresp   <= '0;
+      rlast   <= 1'b0;
+    end else begin
+      if (arvalid && arready) begin
+        rburst_t b;
+        if (arsize != 3'd6 || arburst != AXI_BURST_INCR) error("read burst type");
+        if (araddr[5:0] != 0 || arlen > 15) error("read burst shape");
+        if ((araddr & 64'hfff) + 64 * (arlen + 1) > 4096) error("read burst crosses 4 KiB");
+        if (rid_busy[arid]) error($sformatf("ARID %0d reused while outstanding", arid));
+        if (arid == DESC_TAG && arlen != 1) error("descriptor fetch is not two beats");
+        b.id    = arid;
+        b.addr  = araddr;
+        b.len   = arlen + 1;
+        b.beat  = 0;
+        b.ready = cycle + $urandom_range(r_latency_max, r_latency_min);
+        b.resp  = window_resp(read_windows, araddr, arlen + 1);
+        rbursts.push_back(b);
+        rid_busy[arid] = 1'b1;
+        if (rbursts.size() > max_read_outstanding) max_read_outstanding = rbursts.size();
+        if (rbursts.size() > 32) error("more than 32 read bursts outstanding");
+      end
+      arready <= chance(ar_ready_pct);
+
+      if (!rvalid || rready) begin
+        int unsigned eligible[$];
+        eligible.delete();
+        rvalid <= 1'b0;
+        if (rvalid) begin
+          foreach (rbursts[k]) begin
+            if (rbursts[k].id == rid) begin
+              rbursts[k].beat++;
+              if (rbursts[k].beat == rbursts[k].len) begin
+                rid_busy[rid] = 1'b0;
+                rbursts.delete(k);
+              end
+              break;
+            end
+          end
+        end
+        foreach (rbursts[k]) begin
+          if (rbursts[k].ready <= cycle) eligible.push_back(k);
+        end
+        if (eligible.size() != 0 && !chance(r_idle_pct)) begin
+          int unsigned k;
+          k = eligible[$urandom_range(eligible.size()-1)];
+          rvalid <= 1'b1;
+          rid    <= rbursts[k].id;
+          rdata  <= mem_line(rbursts[k].addr + 64 * rbursts[k].beat);
+          rresp  <= rbursts[k].resp;
+          rlast  <= (rbursts[k].beat == rbursts[k].len - 1);
+          if (rbursts[k].beat == 0 && rbursts[k].resp != AXI_RESP_OKAY) begin
+            read_error_log.push_back(rbursts[k].addr);
+          end
+        end
+      end
+    end
+  end
+
+  // write side of the memory
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aws.delete();
+      wbeats.delete();
+      bresps.delete();
+      wbursts_complete = 0;
+      awready <= 1'b0;
+      wready  <= 1'b0;
+      bvalid  <= 1'b0;
+      bid     <= '0;
+      bresp   <= '0;
+    end else begin
+      if (awvalid && awready) begin
+        aw_t a;
+        if (awsize != 3'd6 || awburst != AXI_BURST_INCR) error("write burst type");
+        if (awaddr[5:0] != 0 || awlen > 15) error("write burst shape");
+        if ((awaddr & 64'hfff) + 64 * (awlen + 1) > 4096) error("write burst crosses 4 KiB");
+        a.id   = awid;
+        a.addr = awaddr;
+        a.len  = awlen + 1;
+        aws.push_back(a);
+      end
+      if (wvalid && wready) begin
+        wbeat_t w;
+        w.data = wdata;
+        w.strb = wstrb;
+        w.last = wlast;
+        wbeats.push_back(w);
+        if (wlast) wbursts_complete++;
+      end
+      while (aws.size() != 0 && wbursts_complete != 0) begin
+        aw_t a;
+        bresp_t r;
+        int unsigned beats;
+        a = aws.pop_front();
+        beats = 0;
+        forever begin
+          wbeat_t w;
+          logic [AXI_DATA_W-1:0] line;
+          w = wbeats.pop_front();
+          if (a.id == 1) begin
+            if (w.strb != 64'hfff0 || a.len != 1 || a.addr[5:0] != 0) error("status write shape");
+          end else if (w.strb != '1) begin
+            error("data write strobes");
+          end
+          line = mem_line(a.addr + 64 * beats);
+          for (int b = 0; b < AXI_STRB_W; b++) if (w.strb[b]) line[b*8+:8] = w.data[b*8+:8];
+          mem[(a.addr+64*beats)>>6] = line;
+          beats++;
+          if (w.last) break;
+        end
+        wbursts_complete--;
+        if (beats != a.len)
+          error($sformatf("write burst of %0d beats for AWLEN %0d", beats, a.len - 1));
+        r.id = a.id;
+        r.addr = a.addr;
+        r.ready = cycle + $urandom_range(b_latency_max, b_latency_min);
+        r.resp = window_resp(write_windows, a.addr, a.len);
+        bresps.push_back(r);
+      end
+      awready <= chance(aw_ready_pct);
+      wready  <= chance(w_ready_pct);
+
+      if (!bvalid || bready) begin
+        int unsigned eligible[$];
+        eligible.delete();
+        bvalid <= 1'b0;
+        foreach (bresps[k]) begin
+          bit first;
+          first = 1'b1;
+          for (int j = 0; j < k; j++) if (bresps[j].id == bresps[k].id) first = 1'b0;
+          if (first && bresps[k].ready <= cycle) eligible.push_back(k);
+        end
+        if (eligible.size() != 0 && chance(80)) begin
+          int unsigned k;
+          k = eligible[$urandom_range(eligible.size()-1)];
+          bvalid <= 1'b1;
+          bid    <= bresps[k].id;
+          bresp  <= bresps[k].resp;
+          if (bresps[k].resp != AXI_RESP_OKAY) write_error_log.push_back(bresps[k].addr);
+          bresps.delete(k);
+        end
+      end
+    end
+  end
+
+  // scratchpad and twiddle buffers
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (sp_wr_valid && tw_wr_valid) error("scratchpad and twiddle write in one cycle");
+      if (sp_wr_valid || tw_wr_valid) begin
+        int unsigned t;
+        t = sp_wr_valid ? int'(sp_wr_buf) : 2 + int'(tw_wr_buf);
+        for (int e = 0; e < 2; e++) begin
+          logic [LOG_ONCHIP-1:0] a;
+          a = sp_wr_valid ? sp_wr_addr[e] : tw_wr_addr[e];
+          load_mem[t][a] = sp_wr_valid ? sp_wr_data[e] : tw_wr_data[e];
+          load_count[t][a]++;
+        end
+      end
+      spad_stage1 <= '0;
+      if (sp_rd_valid) begin
+        for (int e = 0; e < 2; e++) spad_stage1[e] <= store_mem[sp_rd_buf][sp_rd_addr[e]];
+      end
+      spad_stage2 <= spad_stage1;
+      if (st_read_done) read_done_pulses++;
+    end
+  end
+
+  assign sp_rd_data = spad_stage2;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n && cycle - last_progress > WATCHDOG_CYCLES) begin
+      $error("watchdog: no progress for %0d cycles", WATCHDOG_CYCLES);
+      $finish;
+    end
+  end
+
+  // load checker
+
+  always @(posedge clk) begin
+    if (rst_n && ld_done_valid) begin
+      load_t x;
+      last_progress = cycle;
+      if (loads_pending.size() == 0) begin
+        error("load done without a request");
+      end else begin
+        x = loads_pending.pop_front();
+        check_load(x);
+        target_busy[x.target] = 1'b0;
+        loads_done++;
+      end
+    end
+  end
+
+  task automatic check_load(input load_t x);
+    int unsigned n;
+    logic [AXI_ADDR_W-1:0] expected_addr;
+    logic [AXI_ADDR_W-1:0] end_addr;
+    n = 1 << x.log_n;
+    end_addr = x.base + 32 * n;
+    if (ld_done.slot != x.slot) error("load done slot");
+    if (ld_done.status.code != x.code) begin
+      error($sformatf("load at %h: code %0d, expected %0d", x.base, ld_done.status.code, x.code));
+      return;
+    end
+    if (ld_done.status.axi_write) error("load reports a write error");
+    if (x.code == ST_AXI_ERROR) begin
+      loads_err++;
+      expected_addr = '1;
+      foreach (read_error_log[k]) begin
+        if (read_error_log[k] >= x.base && read_error_log[k] < end_addr) begin
+          expected_addr = read_error_log[k];
+          break;
+        end
+      end
+      if (ld_done.status.err_addr != expected_addr) begin
+        error($sformatf("load error address %h, expected %h", ld_done.status.err_addr, expected_addr
+              ));
+      end
+      if (ld_done.status.axi_resp != x.resp) error("load error response");
+      if (ld_done.status.index != 0) error("load error carries an index");
+      return;
+    end
+    if (ld_done.status.axi_resp != 0 || ld_done.status.err_addr != 0) error("load error fields");
+    if (x.code == ST_NON_CANONICAL) loads_nc++;
+    if (ld_done.status.index != x.index) begin
+      error($sformatf("load index %0d, expected %0d", ld_done.status.index, x.index));
+    end
+    for (int a = 0; a < ELEMS; a++) begin
+      if (a >= n && load_count[x.target][a] != 0)
+        error($sformatf("write outside the vector at %0d", a));
+    end
+    for (int i = 0; i < n; i++) begin
+      int unsigned a;
+      logic [255:0] value;
+      a = x.bitrev ? rev(i, x.log_n) : i;
+      value = mem_slot(x.base + 32 * i);
+      if (load_count[x.target][a] != 1) begin
+        error($sformatf("element %0d written %0d times", i, load_count[x.target][a]));
+      end else if (load_mem[x.target][a] != value[FIELD_W-1:0]) begin
+        error($sformatf(
+              "element %0d at address %0d: %h, expected %h",
+              i,
+              a,
+              load_mem[x.target][a],
+              value[FIELD_W-1:0]
+              ));
+      end
+    end
+    loads_checked_data++;
+  endtask
+
+  // load driver
+
+  task automatic run_loads(input int unsigned count, input bit allow_faults);
+    for (int k = 0; k < count; k++) begin
+      load_t x;
+      int unsigned n;
+      int unsigned target;
+      int unsigned free_targets[$];
+      do begin
+        @(posedge clk);
+        free_targets.delete();
+        for (int t = 0; t < TARGETS; t++) if (!target_busy[t]) free_targets.push_back(t);
+      end while (free_targets.size() == 0);
+      target = free_targets[$urandom_range(free_targets.size()-1)];
+      x.slot = 2'($urandom());
+      x.target = target;
+      x.log_n = random_log_n();
+      x.bitrev = chance(50);
+      n = 1 << x.log_n;
+      x.base = alloc(32 * n);
+      x.code = ST_DONE;
+      x.index = 0;
+      x.resp = AXI_RESP_OKAY;
+      for (int i = 0; i < n; i++) set_slot(x.base + 32 * i, random_canonical());
+      if (allow_faults && chance(30)) begin
+        int unsigned offenders;
+        offenders = $urandom_range(3, 1);
+        x.index   = n;
+        for (int j = 0; j < offenders; j++) begin
+          int unsigned i;
+          logic [255:0] value;
+          i = $urandom_range(n - 1);
+          case ($urandom_range(
+              4
+          ))
+            0: value = MODULUS;
+            1: value = MODULUS + $urandom_range(1000, 1);
+            2: value = FIELD_MASK;
+            3:
+            value = (FIELD_W < 256) ?
+                (random_canonical() | (256'd1 << $urandom_range(255, FIELD_W))) : ~256'd0;
+            default: value = MODULUS - 1;
+          endcase
+          set_slot(x.base + 32 * i, value);
+        end
+        for (int i = n - 1; i >= 0; i--) if (mem_slot(x.base + 32 * i) >= MODULUS) x.index = i;
+        if (x.index != n) x.code = ST_NON_CANONICAL;
+        else x.index = 0;
+      end
+      if (allow_faults && chance(15)) begin
+        window_t w;
+        int unsigned first;
+        first  = $urandom_range(n - 1);
+        w.lo   = x.base + 32 * first;
+        w.hi   = w.lo + 32 * $urandom_range(n - 1 - first);
+        w.resp = random_err();
+        read_windows.push_back(w);
+        x.code  = ST_AXI_ERROR;
+        x.index = 0;
+        x.resp  = w.resp;
+      end
+      for (int a = 0; a < ELEMS; a++) load_count[target][a] = 0;
+      target_busy[target] = 1'b1;
+      loads_pending.push_back(x);
+      ld_valid <= 1'b1;
+      ld.slot <= x.slot;
+      ld.addr <= x.base;
+      ld.log_n <= LOG_N_W'(x.log_n);
+      ld.buf_sel <= target[0];
+      ld.to_twiddle <= target[1];
+      ld.bitrev <= x.bitrev;
+      do @(posedge clk); while (!ld_ready);
+      ld_valid <= 1'b0;
+      ld <= '0;
+      repeat ($urandom_range(3) == 0 ? $urandom_range(40) : 0) @(posedge clk);
+    end
+    while (loads_pending.size() != 0) @(posedge clk);
+  endtask
+
+  // store driver
+
+  task automatic fill_store(input int unsigned buffer);
+    for (int a = 0; a < ELEMS; a++) store_mem[buffer][a] = random_wide() & FIELD_MASK;
+  endtask
+
+  task automatic run_stores(input int unsigned count, input bit allow_faults);
+    int unsigned buffer;
+    buffer = 0;
+    fill_store(buffer);
+    for (int k = 0; k < count; k++) begin
+      int unsigned log_n;
+      int unsigned n;
+      int unsigned pulses;
+      logic [AXI_ADDR_W-1:0] base;
+      logic [JOB_ID_W-1:0] slot;
+      logic [1:0] resp;
+      bit fail;
+      longint unsigned start;
+      log_n = random_log_n();
+      n = 1 << log_n;
+      base = alloc(32 * n);
+      slot = 2'($urandom());
+      for (int i = 0; i < n; i += 2) mem[(base+32*i)>>6] = random_line();
+      fail = allow_faults && chance(15);
+      resp = AXI_RESP_OKAY;
+      if (fail) begin
+        window_t w;
+        int unsigned first;
+        first  = $urandom_range(n - 1);
+        w.lo   = base + 32 * first;
+        w.hi   = w.lo + 32 * $urandom_range(n - 1 - first);
+        w.resp = random_err();
+        write_windows.push_back(w);
+        resp = w.resp;
+      end
+      pulses = read_done_pulses;
+      st_valid <= 1'b1;
+      st.slot <= slot;
+      st.addr <= base;
+      st.log_n <= LOG_N_W'(log_n);
+      st.buf_sel <= buffer[0];
+      st.to_twiddle <= 1'b0;
+      st.bitrev <= 1'b0;
+      do @(posedge clk); while (!st_ready);
+      start = cycle;
+      st_valid <= 1'b0;
+      st <= '0;
+      fill_store(1 - buffer);
+      do @(posedge clk); while (!st_done_valid);
+      last_progress = cycle;
+      if (read_done_pulses != pulses + 1) begin
+        error($sformatf("%0d read-done pulses for one store", read_done_pulses - pulses));
+      end
+      if (st_done.slot != slot) error("store done slot");
+      if (fail) begin
+        logic [AXI_ADDR_W-1:0] expected_addr;
+        stores_err++;
+        expected_addr = '1;
+        foreach (write_error_log[j]) begin
+          if (write_error_log[j] >= base && write_error_log[j] < base + 32 * n) begin
+            expected_addr = write_error_log[j];
+            break;
+          end
+        end
+        if (st_done.status.code != ST_AXI_ERROR || !st_done.status.axi_write ||
+            st_done.status.axi_resp != resp || st_done.status.err_addr != expected_addr) begin
+          error($sformatf(
+                "store error status %p, expected address %h", st_done.status, expected_addr));
+        end
+      end else begin
+        if (st_done.status != job_status_t'{code: ST_DONE, default: '0}) error("store status");
+        for (int i = 0; i < n; i++) begin
+          logic [255:0] expected;
+          expected = 256'(store_mem[buffer][i]);
+          if (mem_slot(base + 32 * i) != expected) begin
+            error($sformatf(
+                  "stored element %0d: %h, expected %h", i, mem_slot(base + 32 * i), expected));
+          end
+        end
+        if (!allow_faults) begin
+          $display("store of %0d beats: %0d cycles", (n + 1) / 2, cycle - start);
+          if (cycle - start > (n + 1) / 2 + b_latency_max + FAST_SLACK) begin
+            error("store below one beat per cycle");
+          end
+        end
+      end
+      buffer = 1 - buffer;
+      repeat ($urandom_range(3) == 0 ? $urandom_range(20) : 0) @(posedge clk);
+    end
+  endtask
+
+  // descriptor fetches
+
+  task automatic run_fetches(input int unsigned count);
+    for (int k = 0; k < count; k++) begin
+      logic [AXI_ADDR_W-1:0] addr;
+      logic [1:0] resp;
+      addr = alloc(128) & ~64'h7f;
+      mem[addr>>6] = random_line();
+      mem[(addr>>6)+1] = random_line();
+      resp = AXI_RESP_OKAY;
+      if (chance(15)) begin
+        window_t w;
+        w.lo   = addr;
+        w.hi   = addr + 127;
+        w.resp = random_err();
+        read_windows.push_back(w);
+        resp = w.resp;
+        fetch_errs++;
+      end
+      repeat ($urandom_range(30)) @(posedge clk);
+      dfetch_valid <= 1'b1;
+      dfetch_addr  <= addr;
+      do @(posedge clk); while (!dfetch_ready);
+      dfetch_valid <= 1'b0;
+      for (int beat = 0; beat < 2; beat++) begin
+        do @(posedge clk); while (!desc_valid);
+        last_progress = cycle;
+        if (desc_last != (beat == 1)) error("descriptor last flag");
+        if (desc_resp != resp) error("descriptor response");
+        if (resp == AXI_RESP_OKAY && desc_data != mem_line(addr + 64 * beat)) begin
+          error($sformatf("descriptor beat %0d data", beat));
+        end
+      end
+    end
+  endtask
+
+  // status writes
+
+  task automatic run_status(input int unsigned count);
+    for (int k = 0; k < count; k++) begin
+      logic [AXI_ADDR_W-1:0] addr;
+      logic [AXI_DATA_W-1:0] original;
+      logic [AXI_DATA_W-1:0] expected;
+      logic [95:0] data;
+      logic [1:0] resp;
+      addr = alloc(64);
+      original = random_line();
+      mem[addr>>6] = original;
+      data = {$urandom(), $urandom(), $urandom()};
+      resp = AXI_RESP_OKAY;
+      if (chance(15)) begin
+        window_t w;
+        w.lo   = addr;
+        w.hi   = addr + 63;
+        w.resp = random_err();
+        write_windows.push_back(w);
+        resp = w.resp;
+        status_errs++;
+      end
+      repeat ($urandom_range(60)) @(posedge clk);
+      swr_valid <= 1'b1;
+      swr_addr  <= addr;
+      swr_data  <= data;
+      do @(posedge clk); while (!swr_ready);
+      swr_valid <= 1'b0;
+      do @(posedge clk); while (!swr_done_valid);
+      last_progress = cycle;
+      if (swr_done_resp != resp) error("status write response");
+      expected = original;
+      expected[127:32] = data;
+      if (mem_line(addr) != expected) error("status write bytes");
+    end
+  endtask
+
+  // sequence
+
+  initial begin
+    rst_n = 1'b0;
+    cycle = 0;
+    last_progress = 0;
+    errors = 0;
+    next_region = 64'h0000_1234_0000_0000;
+    ld_valid = 1'b0;
+    ld = '0;
+    st_valid = 1'b0;
+    st = '0;
+    dfetch_valid = 1'b0;
+    dfetch_addr = '0;
+    swr_valid = 1'b0;
+    swr_addr = '0;
+    swr_data = '0;
+    for (int t = 0; t < TARGETS; t++) target_busy[t] = 1'b0;
+    ar_ready_pct = 80;
+    r_idle_pct = 20;
+    r_latency_min = 1;
+    r_latency_max = 200;
+    aw_ready_pct = 80;
+    w_ready_pct = 80;
+    b_latency_min = 1;
+    b_latency_max = 60;
+    repeat (RESET_CYCLES) @(posedge clk);
+    if (arvalid || awvalid || wvalid || rready || bready) error("handshake signal high in reset");
+    rst_n <= 1'b1;
+
+    fork
+      run_loads(LOADS, 1'b1);
+      run_stores(STORES, 1'b1);
+      run_fetches(FETCHES);
+      run_status(STATUS_WRITES);
+    join
+    $display(
+        "random phase: %0d loads (%0d non-canonical, %0d read errors), %0d stores (%0d write errors)",
+        loads_done, loads_nc, loads_err, STORES, stores_err);
+    $display(
+        "  %0d fetches (%0d errors), %0d status writes (%0d errors), %0d read bursts at most outstanding",
+        FETCHES, fetch_errs, STATUS_WRITES, status_errs, max_read_outstanding);
+
+    // full-size transfers against a fixed 150-cycle latency and no stalls
+    repeat (300) @(posedge clk);
+    ar_ready_pct = 100;
+    r_idle_pct = 0;
+    r_latency_min = FAST_LATENCY;
+    r_latency_max = FAST_LATENCY;
+    aw_ready_pct = 100;
+    w_ready_pct = 100;
+    b_latency_min = 20;
+    b_latency_max = 20;
+    begin
+      load_t x;
+      longint unsigned start;
+      x.slot   = 2'd3;
+      x.target = 0;
+      x.log_n  = LOG_ONCHIP;
+      x.bitrev = 1'b0;
+      x.base   = alloc(32 * ELEMS);
+      x.code   = ST_DONE;
+      x.index  = 0;
+      x.resp   = AXI_RESP_OKAY;
+      for (int i = 0; i < ELEMS; i++) set_slot(x.base + 32 * i, random_canonical());
+      for (int a = 0; a < ELEMS; a++) load_count[0][a] = 0;
+      target_busy[0] = 1'b1;
+      loads_pending.push_back(x);
+      @(posedge clk);
+      ld_valid <= 1'b1;
+      ld <= '{slot: x.slot, addr: x.base, log_n: LOG_N_W'(LOG_ONCHIP), default: '0};
+      do @(posedge clk); while (!ld_ready);
+      start = cycle;
+      ld_valid <= 1'b0;
+      while (loads_pending.size() != 0) @(posedge clk);
+      $display("load of %0d beats: %0d cycles", ELEMS / 2, cycle - start);
+      if (cycle - start > ELEMS / 2 + FAST_LATENCY + FAST_SLACK)
+        error("load below one beat per cycle");
+    end
+    run_stores(1, 1'b0);
+
+    // reset in the middle of traffic leaves nothing behind
+    fork
+      run_loads(4, 1'b0);
+      run_stores(1, 1'b0);
+    join_none
+    repeat (100) @(posedge clk);
+    disable fork;
+    rst_n <= 1'b0;
+    repeat (RESET_CYCLES) @(posedge clk);
+    loads_pending.delete();
+    for (int t = 0; t < TARGETS; t++) target_busy[t] = 1'b0;
+    ld_valid <= 1'b0;
+    st_valid <= 1'b0;
+    rst_n <= 1'b1;
+    ar_ready_pct = 70;
+    r_idle_pct = 30;
+    r_latency_min = 1;
+    r_latency_max = 100;
+    aw_ready_pct = 70;
+    w_ready_pct = 70;
+    b_latency_min = 1;
+    b_latency_max = 40;
+    fork
+      run_loads(20, 1'b1);
+      run_stores(10, 1'b1);
+    join
+
+    if (loads_checked_data == 0 || loads_nc == 0 || loads_err == 0 || stores_err == 0) begin
+      error("a load or store outcome was never exercised");
+    end
+    if (errors != 0) $error("scoreboard: %0d errors", errors);
+    else $display("scoreboard: no errors");
+    $finish;
+  end
+
+endmodule

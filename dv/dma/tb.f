@@ -1,0 +1,3 @@
+../../rtl/bnt_pkg.sv
+-F ../../rtl/dma.f
+bnt_dma_tb.sv

@@ -1,0 +1,4 @@
+common/bnt_fifo.sv
+dma/bnt_dma_pkg.sv
+dma/bnt_dma_rd.sv
+dma/bnt_dma_wr.sv

@@ -1,0 +1,468 @@
+module bnt_dma_wr
+  import bnt_pkg::*;
+  import bnt_dma_pkg::*;
+#(
+    parameter int unsigned LOG_ONCHIP = 12,
+    parameter int unsigned FIELD_W    = 256
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    output logic [  AXI_ID_W-1:0] o_axi_awid,
+    output logic [AXI_ADDR_W-1:0] o_axi_awaddr,
+    output logic [           7:0] o_axi_awlen,
+    output logic [           2:0] o_axi_awsize,
+    output logic [           1:0] o_axi_awburst,
+    output logic                  o_axi_awvalid,
+    input  logic                  i_axi_awready,
+    output logic [AXI_DATA_W-1:0] o_axi_wdata,
+    output logic [AXI_STRB_W-1:0] o_axi_wstrb,
+    output logic                  o_axi_wlast,
+    output logic                  o_axi_wvalid,
+    input  logic                  i_axi_wready,
+    input  logic [  AXI_ID_W-1:0] i_axi_bid,
+    input  logic [           1:0] i_axi_bresp,
+    input  logic                  i_axi_bvalid,
+    output logic                  o_axi_bready,
+
+    input  logic      i_st_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    input  dma_req_t  i_st,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic      o_st_ready,
+    output logic      o_st_read_done,
+    output logic      o_st_done_valid,
+    output dma_done_t o_st_done,
+
+    output logic                       o_sp_rd_valid,
+    output logic                       o_sp_rd_buf,
+    output logic [1:0][LOG_ONCHIP-1:0] o_sp_rd_addr,
+    input  logic [1:0][   FIELD_W-1:0] i_sp_rd_data,
+
+    input  logic                  i_swr_valid,
+    input  logic [AXI_ADDR_W-1:0] i_swr_addr,
+    input  logic [          95:0] i_swr_data,
+    output logic                  o_swr_ready,
+    output logic                  o_swr_done_valid,
+    output logic [           1:0] o_swr_done_resp
+);
+
+  localparam logic [AXI_ID_W-1:0] DATA_ID = AXI_ID_W'(0);
+  localparam logic [AXI_ID_W-1:0] STATUS_ID = AXI_ID_W'(1);
+  localparam int unsigned BEAT_W = LOG_ONCHIP;
+  localparam int unsigned BEAT_ELEMS = ELEMS_PER_BEAT;
+  localparam int unsigned SKID_DEPTH = 4;
+  localparam int unsigned SKID_COUNT_W = $clog2(SKID_DEPTH + 1);
+  localparam int unsigned QUEUE_DEPTH = 4;
+  localparam int unsigned BURSTS = 16;
+  localparam int unsigned STATUS_LSB = 32;
+  localparam logic [AXI_STRB_W-1:0] STATUS_STRB = AXI_STRB_W'(16'hfff0);
+
+  typedef struct packed {
+    logic       status;
+    logic       skip;
+    logic [3:0] last_beat;
+  } wburst_t;
+
+  // store request
+  logic store_active_r;
+  logic [JOB_ID_W-1:0] store_slot_r;
+  logic store_buf_r;
+  logic [AXI_ADDR_W-1:0] store_base_r;
+  logic [BEAT_W-1:0] store_total_r;
+  logic accept_store;
+  logic store_finished;
+
+  // burst generator
+  logic [BEAT_W-1:0] gen_beat_r;
+  logic gen_done_r;
+  logic [AXI_ADDR_W-1:0] gen_addr;
+  logic [INDEX_W:0] gen_remaining;
+  logic [BURST_BEATS_W-1:0] gen_len;
+  logic gen_last;
+  logic gen_burst;
+  logic gen_write;
+  logic gen_skip;
+
+  // write address register
+  logic aw_valid_r;
+  logic [AXI_ID_W-1:0] aw_id_r;
+  logic [AXI_ADDR_W-1:0] aw_addr_r;
+  logic [7:0] aw_len_r;
+  logic aw_free;
+
+  // status write
+  logic status_busy_r;
+  logic [95:0] status_data_r;
+  logic issue_status;
+  logic status_done_r;
+  logic [1:0] status_resp_r;
+
+  // scratchpad reads and skid buffer
+  logic [BEAT_W-1:0] read_beat_r;
+  logic read_issue;
+  logic read_all;
+  logic [SPAD_RD_LATENCY-1:0] read_pipe_valid_r;
+  logic [SPAD_RD_LATENCY-1:0] read_pipe_last_r;
+  logic [SKID_COUNT_W-1:0] occupancy_r;
+  logic read_done_r;
+  logic skid_push;
+  logic skid_pop;
+  logic [BEAT_ELEMS*FIELD_W-1:0] skid_data;
+  logic skid_empty;
+  logic skid_full;
+
+  // write data bursts in address order
+  wburst_t queue_in;
+  wburst_t queue_head;
+  logic queue_push;
+  logic queue_pop;
+  logic queue_empty;
+  logic queue_full;
+  logic [3:0] w_beat_r;
+  logic w_fire;
+  logic w_beat_end;
+  logic [AXI_DATA_W-1:0] data_beat;
+
+  // write responses
+  logic bready_r;
+  logic b_data;
+  logic b_status;
+  logic [BEAT_W-1:0] burst_head;
+  logic burst_empty;
+  logic burst_full;
+  logic err_r;
+  logic [1:0] err_resp_r;
+  logic [AXI_ADDR_W-1:0] err_addr_r;
+  logic done_valid_r;
+  dma_done_t done_r;
+
+  // store request
+
+  assign o_st_ready   = !store_active_r;
+  assign accept_store = i_st_valid && o_st_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      store_active_r <= 1'b0;
+      store_slot_r   <= '0;
+      store_buf_r    <= 1'b0;
+      store_base_r   <= '0;
+      store_total_r  <= '0;
+    end else if (accept_store) begin
+      store_active_r <= 1'b1;
+      store_slot_r   <= i_st.slot;
+      store_buf_r    <= i_st.buf_sel;
+      store_base_r   <= i_st.addr;
+      store_total_r  <= BEAT_W'(vector_beats(i_st.log_n));
+    end else if (store_finished) begin
+      store_active_r <= 1'b0;
+    end
+  end
+
+  // burst generator
+
+  assign gen_addr = elem_addr(store_base_r, (INDEX_W + 1)'({gen_beat_r, 1'b0}));
+  assign gen_remaining = (INDEX_W + 1)'(store_total_r - gen_beat_r);
+  assign gen_len = burst_beats(gen_addr[PAGE_SHIFT-1:BEAT_SHIFT], gen_remaining);
+  assign gen_last = ((INDEX_W + 1)'(gen_len) == gen_remaining);
+
+  // After a write error the remaining bursts still pass through the queue as skipped bursts,
+  // so their scratchpad data is drained without a write address.
+  assign aw_free = !aw_valid_r || i_axi_awready;
+  assign issue_status = i_swr_valid && !status_busy_r && aw_free && !queue_full;
+  assign gen_burst = store_active_r && !gen_done_r && !issue_status && !queue_full;
+  assign gen_write = gen_burst && !err_r && aw_free && !burst_full;
+  assign gen_skip = gen_burst && err_r;
+  assign o_swr_ready = issue_status;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gen_beat_r <= '0;
+      gen_done_r <= 1'b0;
+    end else if (accept_store) begin
+      gen_beat_r <= '0;
+      gen_done_r <= 1'b0;
+    end else if (gen_write || gen_skip) begin
+      gen_beat_r <= gen_beat_r + BEAT_W'(gen_len);
+      if (gen_last) gen_done_r <= 1'b1;
+    end
+  end
+
+  // write address channel
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_valid_r <= 1'b0;
+      aw_id_r    <= '0;
+      aw_addr_r  <= '0;
+      aw_len_r   <= '0;
+    end else if (issue_status) begin
+      aw_valid_r <= 1'b1;
+      aw_id_r    <= STATUS_ID;
+      aw_addr_r  <= i_swr_addr;
+      aw_len_r   <= '0;
+    end else if (gen_write) begin
+      aw_valid_r <= 1'b1;
+      aw_id_r    <= DATA_ID;
+      aw_addr_r  <= gen_addr;
+      aw_len_r   <= 8'(gen_len - 1'b1);
+    end else if (i_axi_awready) begin
+      aw_valid_r <= 1'b0;
+    end
+  end
+
+  assign o_axi_awvalid = aw_valid_r;
+  assign o_axi_awid = aw_id_r;
+  assign o_axi_awaddr = aw_addr_r;
+  assign o_axi_awlen = aw_len_r;
+  assign o_axi_awsize = BEAT_SIZE;
+  assign o_axi_awburst = AXI_BURST_INCR;
+
+  // status write
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      status_busy_r <= 1'b0;
+      status_done_r <= 1'b0;
+      status_resp_r <= '0;
+    end else begin
+      if (issue_status) status_busy_r <= 1'b1;
+      else if (b_status) status_busy_r <= 1'b0;
+      status_done_r <= b_status;
+      if (b_status) status_resp_r <= i_axi_bresp;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue_status) status_data_r <= i_swr_data;
+  end
+
+  assign o_swr_done_valid = status_done_r;
+  assign o_swr_done_resp = status_resp_r;
+
+  // scratchpad reads, issued only while the skid buffer has room for every read in flight
+
+  assign read_all = (read_beat_r == store_total_r);
+  assign read_issue = store_active_r && !read_all && (occupancy_r < SKID_COUNT_W'(SKID_DEPTH));
+
+  assign o_sp_rd_valid = read_issue;
+  assign o_sp_rd_buf = store_buf_r;
+  always_comb begin
+    for (int e = 0; e < BEAT_ELEMS; e++) begin
+      o_sp_rd_addr[e] = {read_beat_r[BEAT_W-2:0], 1'(e)};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_beat_r       <= '0;
+      read_pipe_valid_r <= '0;
+      read_pipe_last_r  <= '0;
+      occupancy_r       <= '0;
+      read_done_r       <= 1'b0;
+    end else begin
+      if (accept_store) read_beat_r <= '0;
+      else if (read_issue) read_beat_r <= read_beat_r + 1'b1;
+      read_pipe_valid_r <= {read_pipe_valid_r[SPAD_RD_LATENCY-2:0], read_issue};
+      read_pipe_last_r <= {
+        read_pipe_last_r[SPAD_RD_LATENCY-2:0], read_beat_r == store_total_r - 1'b1
+      };
+      occupancy_r <= occupancy_r + SKID_COUNT_W'(read_issue) - SKID_COUNT_W'(skid_pop);
+      read_done_r <= skid_push && read_pipe_last_r[SPAD_RD_LATENCY-1];
+    end
+  end
+
+  assign skid_push = read_pipe_valid_r[SPAD_RD_LATENCY-1];
+  assign o_st_read_done = read_done_r;
+
+  bnt_fifo #(
+      .WIDTH(BEAT_ELEMS * FIELD_W),
+      .DEPTH(SKID_DEPTH)
+  ) u_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (skid_push),
+      .i_data (i_sp_rd_data),
+      .i_pop  (skid_pop),
+      .o_data (skid_data),
+      .o_empty(skid_empty),
+      .o_full (skid_full)
+  );
+
+  // write data channel
+
+  assign queue_in.status = issue_status;
+  assign queue_in.skip = gen_skip;
+  assign queue_in.last_beat = issue_status ? 4'd0 : 4'(gen_len - 1'b1);
+  assign queue_push = issue_status || gen_write || gen_skip;
+
+  bnt_fifo #(
+      .WIDTH($bits(wburst_t)),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (queue_push),
+      .i_data (queue_in),
+      .i_pop  (queue_pop),
+      .o_data (queue_head),
+      .o_empty(queue_empty),
+      .o_full (queue_full)
+  );
+
+  always_comb begin
+    data_beat = '0;
+    for (int e = 0; e < BEAT_ELEMS; e++) begin
+      data_beat[e*SLOT_W+:FIELD_W] = skid_data[e*FIELD_W+:FIELD_W];
+    end
+  end
+
+  always_comb begin
+    o_axi_wvalid = 1'b0;
+    o_axi_wdata  = data_beat;
+    o_axi_wstrb  = '1;
+    o_axi_wlast  = (w_beat_r == queue_head.last_beat);
+    if (!queue_empty) begin
+      if (queue_head.status) begin
+        o_axi_wvalid = 1'b1;
+        o_axi_wdata  = AXI_DATA_W'({status_data_r, STATUS_LSB'(0)});
+        o_axi_wstrb  = STATUS_STRB;
+        o_axi_wlast  = 1'b1;
+      end else begin
+        o_axi_wvalid = !queue_head.skip && !skid_empty;
+      end
+    end
+  end
+
+  assign w_fire = o_axi_wvalid && i_axi_wready;
+  assign skid_pop = !queue_empty && !queue_head.status && !skid_empty &&
+      (queue_head.skip || i_axi_wready);
+  assign w_beat_end = queue_head.status || (w_beat_r == queue_head.last_beat);
+  assign queue_pop = (w_fire || skid_pop) && w_beat_end;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      w_beat_r <= '0;
+    end else if (queue_pop) begin
+      w_beat_r <= '0;
+    end else if (skid_pop) begin
+      w_beat_r <= w_beat_r + 1'b1;
+    end
+  end
+
+  // write responses, in order for the data ID
+
+  assign o_axi_bready = bready_r;
+  assign b_data = i_axi_bvalid && bready_r && (i_axi_bid == DATA_ID);
+  assign b_status = i_axi_bvalid && bready_r && (i_axi_bid == STATUS_ID);
+
+  bnt_fifo #(
+      .WIDTH(BEAT_W),
+      .DEPTH(BURSTS)
+  ) u_bursts (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (gen_write),
+      .i_data (gen_beat_r),
+      .i_pop  (b_data),
+      .o_data (burst_head),
+      .o_empty(burst_empty),
+      .o_full (burst_full)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bready_r   <= 1'b0;
+      err_r      <= 1'b0;
+      err_resp_r <= '0;
+      err_addr_r <= '0;
+    end else begin
+      bready_r <= 1'b1;
+      if (accept_store) begin
+        err_r      <= 1'b0;
+        err_resp_r <= '0;
+        err_addr_r <= '0;
+      end else if (b_data && i_axi_bresp[1] && !err_r) begin
+        err_r      <= 1'b1;
+        err_resp_r <= i_axi_bresp;
+        err_addr_r <= elem_addr(store_base_r, (INDEX_W + 1)'({burst_head, 1'b0}));
+      end
+    end
+  end
+
+  // completion once every beat has left and every response has returned
+
+  assign store_finished = store_active_r && gen_done_r && read_all && (occupancy_r == '0) &&
+      burst_empty && !read_done_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      done_valid_r <= 1'b0;
+      done_r       <= '0;
+    end else begin
+      done_valid_r <= store_finished;
+      if (store_finished) begin
+        done_r                  <= '0;
+        done_r.slot             <= store_slot_r;
+        done_r.status.code      <= err_r ? ST_AXI_ERROR : ST_DONE;
+        done_r.status.axi_write <= err_r;
+        done_r.status.axi_resp  <= err_resp_r;
+        done_r.status.err_addr  <= err_addr_r;
+      end
+    end
+  end
+
+  assign o_st_done_valid = done_valid_r;
+  assign o_st_done = done_r;
+
+  // assertions
+
+  aw_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_axi_awvalid && !i_axi_awready |=> o_axi_awvalid && $stable(
+      {o_axi_awid, o_axi_awaddr, o_axi_awlen}
+  ));
+
+  w_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_axi_wvalid && !i_axi_wready |=> o_axi_wvalid && $stable(
+      {o_axi_wdata, o_axi_wstrb, o_axi_wlast}
+  ));
+
+  aw_page :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_axi_awvalid |-> ({1'b0, o_axi_awaddr[PAGE_SHIFT-1:0]} +
+      ((PAGE_SHIFT + 1)'(o_axi_awlen) + 1'b1) * (PAGE_SHIFT + 1)'(AXI_BEAT_BYTES)) <=
+      (PAGE_SHIFT + 1)'(PAGE_BYTES));
+
+  aw_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_axi_awvalid |-> o_axi_awaddr[BEAT_SHIFT-1:0] == '0 && o_axi_awlen < 8'(MAX_BURST_BEATS));
+
+  skid_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_push |-> !skid_full);
+
+  occupancy_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_pop |-> occupancy_r != '0);
+
+  known_data_response :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_data |-> !burst_empty);
+
+  known_status_response :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_status |-> status_busy_r);
+
+  known_id :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_axi_bvalid && o_axi_bready |-> i_axi_bid == DATA_ID || i_axi_bid == STATUS_ID);
+
+  store_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      accept_store |-> i_st.log_n != '0 && i_st.log_n <= LOG_N_W'(LOG_ONCHIP) &&
+      i_st.addr[BEAT_SHIFT-1:0] == '0 && !i_st.bitrev);
+
+  status_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue_status |-> i_swr_addr[BEAT_SHIFT-1:0] == '0);
+
+endmodule
