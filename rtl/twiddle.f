@@ -1,0 +1,3 @@
+twiddle/bnt_twiddle_pkg.sv
+twiddle/bnt_twiddle_ram.sv
+twiddle/bnt_twiddle.sv
