@@ -1,0 +1,630 @@
+"""Transaction-level reference model of the Bandoneon-NTT block.
+
+The model follows doc/interface.rst: field arithmetic of one build, the
+three job types with both layouts, the job outcomes with their priority,
+descriptor and status formats, the descriptor ring and the register file
+as seen between transactions.  Memory is a sparse dict of 64-byte beats.
+"""
+
+from dataclasses import dataclass, field
+
+BLS12_381_R = 0x73EDA753299D7D483339D80809A1D80553BDA402FFFE5BFEFFFFFFFF00000001
+
+# field width: modulus of the build
+MODULI = {
+    16: 0x3001,
+    32: 0x7F000001,
+    64: 0x7FFFFFF900000001,
+    256: BLS12_381_R,
+}
+
+SLOT_BYTES = 32
+BEAT_BYTES = 64
+DESC_BYTES = 128
+SLOT_MASK = (1 << 256) - 1
+ID_VALUE = 0x424E5401
+
+OP_FORWARD = 0
+OP_INVERSE = 1
+OP_POINTWISE = 2
+OP_RESERVED = 3
+
+DONE = 1
+BAD_ROOT = 2
+NON_CANONICAL = 3
+AXI_ERROR = 4
+ABORTED = 5
+BAD_DESC = 6
+
+RESP_SLVERR = 2
+RESP_DECERR = 3
+
+REG_ID = 0x000
+REG_CAPS = 0x004
+REG_FIELD = 0x008
+REG_CTRL = 0x010
+REG_STATUS = 0x014
+REG_RING_BASE_LO = 0x020
+REG_RING_BASE_HI = 0x024
+REG_RING_SIZE = 0x028
+REG_RING_HEAD = 0x02C
+REG_RING_TAIL = 0x030
+REG_IRQ_STATUS = 0x040
+REG_IRQ_ENABLE = 0x044
+REG_LAST_STATUS = 0x048
+REG_LAST_INDEX = 0x04C
+REG_QERR_INFO = 0x050
+REG_QERR_ADDR_LO = 0x054
+REG_QERR_ADDR_HI = 0x058
+REG_PERF_CYCLES_LO = 0x060
+REG_PERF_CYCLES_HI = 0x064
+REG_PERF_LANE_OPS_LO = 0x068
+REG_PERF_LANE_OPS_HI = 0x06C
+REG_PERF_JOBS = 0x070
+REG_PERF_CTRL = 0x074
+
+IRQ_JOB_DONE = 1
+IRQ_JOB_ERROR = 2
+IRQ_QUEUE_ERROR = 4
+
+
+def two_adicity(value):
+    count = 0
+    while value % 2 == 0:
+        value //= 2
+        count += 1
+    return count
+
+
+def bit_reverse(index, bits):
+    result = 0
+    for _ in range(bits):
+        result = (result << 1) | (index & 1)
+        index >>= 1
+    return result
+
+
+class Field:
+    def __init__(self, width, modulus):
+        if width % 8 or not 16 <= width <= 256:
+            raise ValueError("field width must be 16 to 256 and a multiple of 8")
+        if modulus % 2 == 0 or modulus >= 1 << (width - 1):
+            raise ValueError("modulus must be odd and below 2^(FIELD_W-1)")
+        self.width = width
+        self.p = modulus
+        self.radix = 1 << width
+        self.r_mod = self.radix % modulus
+        self.r_inv = pow(self.radix, -1, modulus)
+        self.adicity = two_adicity(modulus - 1)
+        self._nonresidue = None
+
+    def to_mont(self, value):
+        return value * self.radix % self.p
+
+    def from_mont(self, value):
+        return value * self.r_inv % self.p
+
+    def mont_mul(self, a, b):
+        return a * b * self.r_inv % self.p
+
+    def mont_minus_one(self):
+        return self.p - self.r_mod
+
+    def nonresidue(self):
+        if self._nonresidue is None:
+            candidate = 2
+            while pow(candidate, (self.p - 1) // 2, self.p) != self.p - 1:
+                candidate += 1
+            self._nonresidue = candidate
+        return self._nonresidue
+
+    def root_of_unity(self, n):
+        """Primitive n-th root of unity in plain form, n a power of two."""
+        if n < 1 or n & (n - 1) or two_adicity(n) > self.adicity:
+            raise ValueError("no root of unity of order %d" % n)
+        return pow(self.nonresidue(), (self.p - 1) // n, self.p)
+
+    def inverse(self, value):
+        return pow(value, -1, self.p)
+
+    def is_canonical(self, slot):
+        return 0 <= slot < self.p
+
+
+def ntt_direct(values, w, p):
+    n = len(values)
+    return [sum(values[i] * pow(w, i * k, p) for i in range(n)) % p for k in range(n)]
+
+
+def ntt_fast(values, w, p):
+    """Iterative radix-2 decimation-in-time transform, natural order in and out."""
+    n = len(values)
+    bits = n.bit_length() - 1
+    data = [values[bit_reverse(i, bits)] % p for i in range(n)]
+    length = 2
+    while length <= n:
+        half = length // 2
+        step = pow(w, n // length, p)
+        twiddles = [1] * half
+        for j in range(1, half):
+            twiddles[j] = twiddles[j - 1] * step % p
+        for start in range(0, n, length):
+            for j in range(half):
+                upper = data[start + j]
+                lower = data[start + j + half] * twiddles[j] % p
+                data[start + j] = (upper + lower) % p
+                data[start + j + half] = (upper - lower) % p
+        length *= 2
+    return data
+
+
+def ntt(values, w, p):
+    if len(values) <= 16:
+        return ntt_direct(values, w, p)
+    return ntt_fast(values, w, p)
+
+
+def forward(fld, x, w, g=1, layout=0):
+    p = fld.p
+    n = len(x)
+    shifted = [x[i] * pow(g, i, p) % p for i in range(n)]
+    spectrum = ntt(shifted, w, p)
+    if layout == 0:
+        return spectrum
+    bits = n.bit_length() - 1
+    out = [0] * n
+    for k in range(n):
+        out[bit_reverse(k, bits)] = spectrum[k]
+    return out
+
+
+def inverse(fld, data, w, g=1, layout=0):
+    p = fld.p
+    n = len(data)
+    if layout == 0:
+        spectrum = list(data)
+    else:
+        bits = n.bit_length() - 1
+        spectrum = [data[bit_reverse(k, bits)] for k in range(n)]
+    summed = ntt(spectrum, w, p)
+    n_inv = pow(n, -1, p)
+    return [n_inv * pow(g, i, p) * summed[i] % p for i in range(n)]
+
+
+def pointwise(fld, x, y):
+    return [fld.mont_mul(a, b) for a, b in zip(x, y)]
+
+
+def root_ok(fld, root, log_n):
+    """The block's root check on the descriptor's ROOT field."""
+    if root >= fld.p:
+        return False
+    w = fld.from_mont(root)
+    half = 1 << (log_n - 1)
+    return fld.to_mont(pow(w, half, fld.p)) == fld.mont_minus_one()
+
+
+def pack_ctrl(opcode, log_n, coset=0, layout=0, irq=0, reserved=0):
+    return (opcode & 3) | (coset & 1) << 2 | (layout & 1) << 3 | (log_n & 0x1F) << 4 | (irq & 1) << 9 | reserved
+
+
+def pack_status(code, channel=0, resp=0, index=0):
+    return code | channel << 4 | resp << 5 | index << 8
+
+
+def unpack_status(word):
+    return {
+        "code": word & 0xF,
+        "channel": word >> 4 & 1,
+        "resp": word >> 5 & 3,
+        "reserved": word >> 7 & 1,
+        "index": word >> 8,
+    }
+
+
+@dataclass
+class Descriptor:
+    opcode: int = OP_FORWARD
+    log_n: int = 1
+    coset: int = 0
+    layout: int = 0
+    irq: int = 0
+    ctrl_reserved: int = 0
+    status: int = 0
+    err_addr: int = 0
+    src: int = 0
+    dst: int = 0
+    src2: int = 0
+    reserved: bytes = bytes(24)
+    root: int = 0
+    coset_gen: int = 0
+
+    @property
+    def ctrl(self):
+        return pack_ctrl(self.opcode, self.log_n, self.coset, self.layout, self.irq, self.ctrl_reserved)
+
+    @property
+    def n(self):
+        return 1 << self.log_n
+
+    def pack(self):
+        data = bytearray(DESC_BYTES)
+        data[0:4] = self.ctrl.to_bytes(4, "little")
+        data[4:8] = self.status.to_bytes(4, "little")
+        data[8:16] = self.err_addr.to_bytes(8, "little")
+        data[16:24] = self.src.to_bytes(8, "little")
+        data[24:32] = self.dst.to_bytes(8, "little")
+        data[32:40] = self.src2.to_bytes(8, "little")
+        data[40:64] = self.reserved
+        data[64:96] = self.root.to_bytes(32, "little")
+        data[96:128] = self.coset_gen.to_bytes(32, "little")
+        return bytes(data)
+
+    @classmethod
+    def unpack(cls, data):
+        ctrl = int.from_bytes(data[0:4], "little")
+        known = 0x3FF
+        return cls(
+            opcode=ctrl & 3,
+            coset=ctrl >> 2 & 1,
+            layout=ctrl >> 3 & 1,
+            log_n=ctrl >> 4 & 0x1F,
+            irq=ctrl >> 9 & 1,
+            ctrl_reserved=ctrl & ~known & 0xFFFFFFFF,
+            status=int.from_bytes(data[4:8], "little"),
+            err_addr=int.from_bytes(data[8:16], "little"),
+            src=int.from_bytes(data[16:24], "little"),
+            dst=int.from_bytes(data[24:32], "little"),
+            src2=int.from_bytes(data[32:40], "little"),
+            reserved=bytes(data[40:64]),
+            root=int.from_bytes(data[64:96], "little"),
+            coset_gen=int.from_bytes(data[96:128], "little"),
+        )
+
+
+class Memory:
+    """Sparse memory of 64-byte beats with a set of beats whose value is undefined."""
+
+    def __init__(self):
+        self.beats = {}
+        self.undefined = set()
+
+    def read_bytes(self, addr, length):
+        out = bytearray()
+        while length:
+            base = addr & ~(BEAT_BYTES - 1)
+            offset = addr - base
+            take = min(length, BEAT_BYTES - offset)
+            beat = self.beats.get(base, 0).to_bytes(BEAT_BYTES, "little")
+            out += beat[offset : offset + take]
+            addr += take
+            length -= take
+        return bytes(out)
+
+    def write_bytes(self, addr, data):
+        pos = 0
+        while pos < len(data):
+            base = (addr + pos) & ~(BEAT_BYTES - 1)
+            offset = addr + pos - base
+            take = min(len(data) - pos, BEAT_BYTES - offset)
+            beat = bytearray(self.beats.get(base, 0).to_bytes(BEAT_BYTES, "little"))
+            beat[offset : offset + take] = data[pos : pos + take]
+            self.beats[base] = int.from_bytes(beat, "little")
+            self.undefined.discard(base)
+            pos += take
+
+    def read_vector(self, addr, n):
+        raw = self.read_bytes(addr, SLOT_BYTES * n)
+        return [int.from_bytes(raw[SLOT_BYTES * i : SLOT_BYTES * (i + 1)], "little") for i in range(n)]
+
+    def write_vector(self, addr, values):
+        self.write_bytes(addr, b"".join(v.to_bytes(SLOT_BYTES, "little") for v in values))
+
+    def mark_undefined(self, addr, length):
+        for base in beats_of(addr, length):
+            self.undefined.add(base)
+
+    def is_defined(self, addr, length):
+        return not any(base in self.undefined for base in beats_of(addr, length))
+
+
+def beats_of(addr, length):
+    first = addr & ~(BEAT_BYTES - 1)
+    return range(first, addr + length, BEAT_BYTES)
+
+
+def overlaps(lo_a, len_a, lo_b, len_b):
+    return lo_a < lo_b + len_b and lo_b < lo_a + len_a
+
+
+@dataclass
+class ErrRule:
+    lo: int
+    hi: int
+    kind: str
+    resp: int
+
+    def hits(self, addr, length):
+        return overlaps(self.lo, self.hi - self.lo + 1, addr, length)
+
+
+@dataclass
+class Outcome:
+    status: int
+    err_addr: int = 0
+    writes_dst: bool = False
+    dst_undefined: bool = False
+    result: list = field(default_factory=list)
+
+
+class ModelError(Exception):
+    """A case that the specification leaves undefined or timing dependent."""
+
+
+class Block:
+    def __init__(self, lanes, log_onchip, field_w, modulus, max_log_n=None):
+        self.fld = Field(field_w, modulus)
+        self.lanes = lanes
+        self.log_onchip = log_onchip
+        if max_log_n is None:
+            max_log_n = min(log_onchip, self.fld.adicity)
+        self.max_log_n = max_log_n
+        self.mem = Memory()
+        self.rules = []
+        self.choices = {}
+        self.status_unknown = set()
+        self.reset()
+
+    # registers
+
+    def reset(self):
+        self.enable = 0
+        self.queue_error = 0
+        self.ring_base = 0
+        self.ring_size = 0
+        self.head = 0
+        self.tail = 0
+        self.irq_status = 0
+        self.irq_enable = 0
+        self.last_status = 0
+        self.last_index = 0
+        self.qerr_info = 0
+        self.qerr_addr = 0
+        self.perf_jobs = 0
+        self.status_writes = 0
+        self.status_write_failed = False
+        self.last_status_mask = 0xFFFFFFFF
+        self.irq_status_known = True
+        self.job_log = []
+
+    @property
+    def caps(self):
+        return self.lanes | self.log_onchip << 8 | self.max_log_n << 16
+
+    def irq_level(self):
+        return int(bool(self.irq_status & self.irq_enable))
+
+    def register(self, offset):
+        """Expected read value of a register while the block is idle."""
+        values = {
+            REG_ID: ID_VALUE,
+            REG_CAPS: self.caps,
+            REG_FIELD: self.fld.width,
+            REG_CTRL: self.enable,
+            REG_STATUS: self.queue_error << 1,
+            REG_RING_BASE_LO: self.ring_base & 0xFFFFFF80,
+            REG_RING_BASE_HI: self.ring_base >> 32,
+            REG_RING_SIZE: self.ring_size,
+            REG_RING_HEAD: self.head,
+            REG_RING_TAIL: self.tail,
+            REG_IRQ_STATUS: self.irq_status,
+            REG_IRQ_ENABLE: self.irq_enable,
+            REG_LAST_STATUS: self.last_status,
+            REG_LAST_INDEX: self.last_index,
+            REG_QERR_INFO: self.qerr_info,
+            REG_QERR_ADDR_LO: self.qerr_addr & 0xFFFFFFFF,
+            REG_QERR_ADDR_HI: self.qerr_addr >> 32,
+            REG_PERF_JOBS: self.perf_jobs & 0xFFFFFFFF,
+            REG_PERF_CTRL: 0,
+        }
+        return values.get(offset, 0)
+
+    def apb_write(self, offset, value):
+        value &= 0xFFFFFFFF
+        idle = not self.enable
+        if offset == REG_CTRL:
+            if value & 2:
+                self.enable = 0
+                return
+            if value & 1 and not self.enable:
+                self.queue_error = 0
+            self.enable = value & 1
+            self.run()
+        elif offset == REG_RING_BASE_LO and idle:
+            self.ring_base = (self.ring_base & ~0xFFFFFFFF) | (value & 0xFFFFFF80)
+        elif offset == REG_RING_BASE_HI and idle:
+            self.ring_base = (self.ring_base & 0xFFFFFFFF) | value << 32
+        elif offset == REG_RING_SIZE and idle:
+            self.ring_size = value & 0xFFFF
+            self.head = 0
+            self.tail = 0
+        elif offset == REG_RING_HEAD:
+            if (value & 0xFFFF) < self.ring_size:
+                self.head = value & 0xFFFF
+                self.run()
+        elif offset == REG_IRQ_STATUS:
+            self.irq_status &= ~value & 7
+            if value & 7 == 7:
+                self.irq_status_known = True
+        elif offset == REG_IRQ_ENABLE:
+            self.irq_enable = value & 7
+        elif offset == REG_PERF_CTRL and value & 1:
+            self.perf_jobs = 0
+
+    def desc_addr(self, index):
+        return self.ring_base + DESC_BYTES * index
+
+    # queue
+
+    def run(self):
+        """Run queued jobs in ring order until the ring is empty or a queue error."""
+        while self.enable and self.tail != self.head:
+            index = self.tail
+            addr = self.desc_addr(index)
+            fetch_rule = self.rule_hit("r", addr, DESC_BYTES)
+            if fetch_rule:
+                self.later_jobs_undefined(index)
+                self.queue_fault(0, fetch_rule.resp, index, addr)
+                return
+            desc = Descriptor.unpack(self.mem.read_bytes(addr, DESC_BYTES))
+            outcome = self.execute(desc)
+            self.job_log.append((index, desc, outcome))
+            self.status_writes += 1
+            status_rule = self.rule_hit("w", addr, BEAT_BYTES)
+            if status_rule:
+                self.status_write_failed = True
+                self.later_jobs_undefined(index)
+                self.queue_fault(1, status_rule.resp, index, addr)
+                return
+            self.mem.write_bytes(addr + 4, outcome.status.to_bytes(4, "little") + outcome.err_addr.to_bytes(8, "little"))
+            self.tail = (index + 1) % self.ring_size
+            self.last_status = outcome.status
+            self.last_status_mask = 0xFFFFFFFF
+            self.last_index = index
+            self.perf_jobs += 1
+            if outcome.status == DONE:
+                if desc.irq:
+                    self.irq_status |= IRQ_JOB_DONE
+            else:
+                self.irq_status |= IRQ_JOB_ERROR
+
+    def queue_fault(self, channel, resp, index, addr):
+        self.enable = 0
+        self.queue_error = 1
+        self.irq_status |= IRQ_QUEUE_ERROR
+        self.qerr_info = channel | resp << 1 | index << 16
+        self.qerr_addr = addr
+
+    def later_jobs_undefined(self, index):
+        """Up to two jobs behind a queue error may have done their work without a status."""
+        behind = (self.head - index - 1) % self.ring_size
+        for step in range(1, min(2, behind) + 1):
+            later = (index + step) % self.ring_size
+            desc = Descriptor.unpack(self.mem.read_bytes(self.desc_addr(later), DESC_BYTES))
+            self.mem.mark_undefined(desc.dst, SLOT_BYTES * desc.n)
+
+    def abort_jobs(self, indices):
+        """Jobs in flight at an abort end with their own status or with ABORTED."""
+        for index in indices:
+            addr = self.desc_addr(index)
+            desc = Descriptor.unpack(self.mem.read_bytes(addr, DESC_BYTES))
+            aborted = Descriptor.unpack(self.mem.read_bytes(addr, DESC_BYTES))
+            aborted.status = pack_status(ABORTED)
+            aborted.err_addr = 0
+            self.choices[addr] = [int.from_bytes(desc.pack()[0:64], "little"), int.from_bytes(aborted.pack()[0:64], "little")]
+            self.mem.mark_undefined(desc.dst, SLOT_BYTES * desc.n)
+        self.last_status_mask = 0xFFFFFFFB
+        self.irq_status_known = False
+
+    def lose_jobs(self, indices):
+        """Jobs cut off by a reset leave their status bytes and destinations undefined."""
+        for index in indices:
+            addr = self.desc_addr(index)
+            desc = Descriptor.unpack(self.mem.read_bytes(addr, DESC_BYTES))
+            self.status_unknown.add(addr)
+            self.mem.mark_undefined(desc.dst, SLOT_BYTES * desc.n)
+
+    def rule_hit(self, kind, addr, length):
+        for rule in self.rules:
+            if rule.kind == kind and rule.hits(addr, length):
+                return rule
+        return None
+
+    # one job
+
+    def bad_descriptor(self, desc):
+        fld = self.fld
+        if desc.opcode == OP_RESERVED:
+            return True
+        if desc.log_n == 0 or desc.log_n > self.max_log_n:
+            return True
+        resident = desc.log_n <= self.log_onchip
+        transform = desc.opcode in (OP_FORWARD, OP_INVERSE)
+        addresses = [desc.src, desc.dst]
+        if desc.opcode == OP_POINTWISE:
+            addresses.append(desc.src2)
+        align = 64 if resident or not transform else 256
+        if any(a % align for a in addresses):
+            return True
+        if transform and desc.coset and desc.coset_gen >= fld.p:
+            return True
+        if not resident:
+            length = SLOT_BYTES * desc.n
+            for source in addresses[0:1] + addresses[2:]:
+                if source != desc.dst and overlaps(source, length, desc.dst, length):
+                    return True
+        return False
+
+    def execute(self, desc):
+        fld = self.fld
+        mem = self.mem
+        n = desc.n
+        length = SLOT_BYTES * n
+        if self.bad_descriptor(desc):
+            return Outcome(pack_status(BAD_DESC))
+        transform = desc.opcode in (OP_FORWARD, OP_INVERSE)
+        if transform and not root_ok(fld, desc.root, desc.log_n):
+            return Outcome(pack_status(BAD_ROOT))
+
+        sources = [desc.src] if transform else [desc.src, desc.src2]
+        read_hits = []
+        for source in sources:
+            for rule in self.rules:
+                if rule.kind == "r" and rule.hits(source, length):
+                    read_hits.append((rule, max(rule.lo, source)))
+        for source in sources:
+            if not mem.is_defined(source, length):
+                raise ModelError("job reads an undefined region at %x" % source)
+        if read_hits:
+            if len(read_hits) > 1 or read_hits[0][0].hi - read_hits[0][0].lo >= BEAT_BYTES:
+                raise ModelError("a read error must hit exactly one beat of one job")
+            rule, start = read_hits[0]
+            if start % 4096:
+                raise ModelError("a read error must start a 4 KiB page so that its burst address is known")
+            resident = desc.log_n <= self.log_onchip
+            out = Outcome(pack_status(AXI_ERROR, 0, rule.resp), start)
+            out.dst_undefined = not resident
+            if out.dst_undefined:
+                mem.mark_undefined(desc.dst, length)
+            return out
+
+        vectors = [mem.read_vector(source, n) for source in sources]
+        offending = [i for i in range(n) if any(not fld.is_canonical(v[i]) for v in vectors)]
+        if offending:
+            out = Outcome(pack_status(NON_CANONICAL, index=offending[0]))
+            if desc.log_n > self.log_onchip:
+                out.dst_undefined = True
+                mem.mark_undefined(desc.dst, length)
+            return out
+
+        if desc.opcode == OP_POINTWISE:
+            result = pointwise(fld, vectors[0], vectors[1])
+        else:
+            w = fld.from_mont(desc.root)
+            g = fld.from_mont(desc.coset_gen) if desc.coset else 1
+            if desc.opcode == OP_FORWARD:
+                result = forward(fld, vectors[0], w, g, desc.layout)
+            else:
+                result = inverse(fld, vectors[0], w, g, desc.layout)
+
+        write_rules = [r for r in self.rules if r.kind == "w" and r.hits(desc.dst, length)]
+        if write_rules:
+            rule = write_rules[0]
+            start = max(rule.lo, desc.dst)
+            if len(write_rules) > 1 or rule.hi - rule.lo >= BEAT_BYTES or start % 4096:
+                raise ModelError("a write error must hit one beat that starts a 4 KiB page")
+            mem.mark_undefined(desc.dst, length)
+            return Outcome(pack_status(AXI_ERROR, 1, rule.resp), start, dst_undefined=True)
+
+        mem.write_vector(desc.dst, result)
+        return Outcome(pack_status(DONE), writes_dst=True, result=result)

@@ -1,0 +1,554 @@
+#!/usr/bin/env python3
+"""Write the scenario script of one top-level case.
+
+Usage: gen_case.py CASE.json OUTDIR   writes OUTDIR/NAME.script and NAME.script.params
+       gen_case.py --list [CASEDIR]   prints the case names
+
+A case is a JSON object:
+
+  build      lanes, log_onchip, field_w, optional modulus (hex) and
+             max_log_n (the expected CAPS.MAX_LOG_N, default
+             min(log_onchip, two-adicity))
+  seed       seed of the source data
+  config     initial memory behaviour [rd_latency, wr_latency, stall_pct, reorder, seed]
+  ring       {"base": hex, "size": n}, programmed before the first step
+  irq_enable initial IRQ_ENABLE (default 0)
+  enable     set CTRL.ENABLE before the first step (default true)
+  wait_cycles  time-out of every wait (default 400000)
+  final_check  check every buffer and descriptor before the end (default true)
+  buffers    name -> {"addr": hex, "n": elements, "fill": "random" | "corners" |
+             "pattern" (default), "set": [[index, value], ...]}; a value is
+             "zero", "one", "pm1", "p", "p+1", "high" (bit FIELD_W set),
+             "max" (all 256 bits set), "rmod", "mont_pm1" or a hex number
+  steps      list of objects with key "op":
+    jobs      {"jobs": [job, ...], "wait": true}: write the descriptors at the
+              next ring slots and RING_HEAD, then wait and check
+    wait      wait for the queue to drain, then check memory and registers
+    statwait  wait for every status write the model expects, no checks
+    check     check memory and registers ("full": every buffer)
+    apbw      {"offset": hex, "value": hex} (the model follows the write)
+    apbr      {"offset": hex, "expect": hex, "mask": hex}; expect defaults to the model
+    poll      {"offset", "expect", "mask", "cycles"}
+    irq       {"level": 0 | 1, "cycles": n}
+    idle      {"cycles": n}
+    config    {"args": [...]}
+    err       {"lo": hex or buffer name, "element": i, "hi": hex, "kind": "r" | "w", "resp": 2 | 3}
+    errclear
+    abort     {"in_flight": n}: wait for n jobs in flight, abort, wait for idle
+    reset     {"cycles": n, "busy": true}: reset in the middle of the queued jobs
+    ring      {"base": hex, "size": n}
+    period    {"first", "last", "max"}
+    cycles    {"label": text}
+    show      {"offset": hex, "label": text}
+
+A job is {"type": "forward" | "inverse" | "pointwise" | "reserved",
+"log_n", "layout", "coset", "irq", "src", "dst", "src2" (buffer names or
+hex), "src_offset", "dst_offset", "src2_offset" (bytes added),
+"root": "primitive" | "inverse" | "half" | "double" | "one" | "plus_p" |
+"high" | hex, "root_power" (odd power of the primitive root),
+"coset_gen": "gen" | "inverse" | "plus_p" | "high" | hex,
+"ctrl_reserved": hex, "reserved_fill": byte, "expect": outcome name}.
+Expected values come from bnt_model only; "expect" is a sanity check of
+the case itself and stops generation when the model disagrees.
+"""
+
+import json
+import os
+import random
+import sys
+
+import bnt_model as bm
+
+OUTCOMES = {
+    "DONE": bm.DONE,
+    "BAD_ROOT": bm.BAD_ROOT,
+    "NON_CANONICAL": bm.NON_CANONICAL,
+    "AXI_ERROR": bm.AXI_ERROR,
+    "ABORTED": bm.ABORTED,
+    "BAD_DESC": bm.BAD_DESC,
+}
+OPCODES = {"forward": bm.OP_FORWARD, "inverse": bm.OP_INVERSE, "pointwise": bm.OP_POINTWISE, "reserved": bm.OP_RESERVED}
+FULL_MASK = (1 << 512) - 1
+STATUS_BYTES_MASK = ((1 << 96) - 1) << 32
+
+
+class CaseError(Exception):
+    pass
+
+
+def hexnum(value):
+    if isinstance(value, int):
+        return value
+    return int(str(value), 16)
+
+
+def beat_hex(value):
+    return "%0128x" % value
+
+
+def pattern_slot(addr):
+    return int.from_bytes(b"\xa5" * 32, "little") ^ addr
+
+
+class Generator:
+    def __init__(self, case, name):
+        self.case = case
+        self.name = name
+        build = case["build"]
+        self.field_w = build["field_w"]
+        modulus = hexnum(build["modulus"]) if "modulus" in build else bm.MODULI[self.field_w]
+        self.block = bm.Block(build["lanes"], build["log_onchip"], self.field_w, modulus, build.get("max_log_n"))
+        self.fld = self.block.fld
+        self.rng = random.Random(case.get("seed", 1))
+        self.wait_cycles = case.get("wait_cycles", 400000)
+        self.preload = []
+        self.body = []
+        self.preloaded = set()
+        self.buffers = {}
+        self.used_slots = {}
+        self.next_slot = 0
+        self.pending = []
+        self.dirty = set()
+
+    # output
+
+    def emit(self, *tokens):
+        self.body.append(" ".join(str(t) for t in tokens))
+
+    def comment(self, text):
+        self.body.append("# " + text)
+
+    def apbw(self, offset, value):
+        self.emit("apbw", "%x" % offset, "%x" % value)
+        self.block.apb_write(offset, value)
+
+    def apbr(self, offset, expect=None, mask=0xFFFFFFFF):
+        if expect is None:
+            expect = self.block.register(offset)
+        self.emit("apbr", "%x" % offset, "%x" % expect, "%x" % mask)
+
+    # memory image
+
+    def value_of(self, spec):
+        p = self.fld.p
+        named = {
+            "zero": 0,
+            "one": 1,
+            "pm1": p - 1,
+            "p": p,
+            "p+1": p + 1,
+            "max": bm.SLOT_MASK,
+            "rmod": self.fld.r_mod,
+            "mont_pm1": p - self.fld.r_mod,
+        }
+        if spec in named:
+            return named[spec]
+        if spec == "high":
+            return self.high_bit() | 1
+        return hexnum(spec)
+
+    def high_bit(self):
+        if self.field_w == 256:
+            raise CaseError("no bit above FIELD_W in a 256-bit build")
+        return 1 << self.field_w
+
+    def fill_buffer(self, name, spec):
+        addr = hexnum(spec["addr"])
+        n = spec["n"]
+        kind = spec.get("fill", "pattern")
+        p = self.fld.p
+        if kind == "random":
+            values = [self.rng.randrange(p) for _ in range(n)]
+            corners = [0, 1, p - 1]
+            for position, value in zip([1, n // 2, n - 1], corners):
+                if n >= 4:
+                    values[position] = value
+        elif kind == "corners":
+            cycle = [0, 1, p - 1, self.fld.r_mod, p - self.fld.r_mod]
+            values = [cycle[i % len(cycle)] for i in range(n)]
+        elif kind == "pattern":
+            values = [pattern_slot(addr + bm.SLOT_BYTES * i) for i in range(n)]
+        else:
+            raise CaseError("unknown fill %s" % kind)
+        for index, value in spec.get("set", []):
+            values[index] = self.value_of(value)
+        self.buffers[name] = (addr, n)
+        self.block.mem.write_vector(addr, values)
+        for base in bm.beats_of(addr, bm.SLOT_BYTES * n):
+            self.preload_beat(base)
+
+    def preload_beat(self, base):
+        if base in self.preloaded:
+            raise CaseError("two preloads of beat %x" % base)
+        self.preloaded.add(base)
+        self.preload.append("mem %x %s" % (base, beat_hex(self.block.mem.beats.get(base, 0))))
+
+    def address(self, value, offset=0):
+        if value is None:
+            return 0
+        if isinstance(value, str) and value in self.buffers:
+            return self.buffers[value][0] + offset
+        return hexnum(value) + offset
+
+    # descriptors
+
+    def root_value(self, job, n):
+        fld = self.fld
+        spec = job.get("root", "inverse" if job.get("type") == "inverse" else "primitive")
+        if isinstance(spec, str) and spec in ("primitive", "inverse", "half", "double", "one", "plus_p", "high"):
+            w = pow(fld.root_of_unity(n), job.get("root_power", 1), fld.p)
+            if spec == "inverse":
+                w = fld.inverse(w)
+            elif spec == "half":
+                w = pow(w, 2, fld.p)
+            elif spec == "double":
+                w = fld.root_of_unity(2 * n)
+            elif spec == "one":
+                w = 1
+            value = fld.to_mont(w)
+            if spec == "plus_p":
+                value += fld.p
+            elif spec == "high":
+                value |= self.high_bit()
+            return value
+        return hexnum(spec)
+
+    def coset_value(self, job):
+        fld = self.fld
+        spec = job.get("coset_gen", "gen" if job.get("coset") else "zero")
+        g = fld.nonresidue()
+        if spec == "gen":
+            return fld.to_mont(g)
+        if spec == "inverse":
+            return fld.to_mont(fld.inverse(g))
+        if spec == "plus_p":
+            return fld.to_mont(g) + fld.p
+        if spec == "high":
+            return fld.to_mont(g) | self.high_bit()
+        if spec == "zero":
+            return 0
+        return hexnum(spec)
+
+    def descriptor(self, job):
+        log_n = job["log_n"]
+        n = 1 << log_n
+        opcode = job["opcode"] if "opcode" in job else OPCODES[job["type"]]
+        transform = opcode in (bm.OP_FORWARD, bm.OP_INVERSE)
+        root_n = n if 1 <= log_n <= self.fld.adicity else 2
+        fill = job.get("reserved_fill", 0)
+        return bm.Descriptor(
+            opcode=opcode,
+            log_n=log_n,
+            coset=job.get("coset", 0),
+            layout=job.get("layout", 0),
+            irq=job.get("irq", 0),
+            ctrl_reserved=hexnum(job.get("ctrl_reserved", 0)),
+            src=self.address(job.get("src"), job.get("src_offset", 0)),
+            dst=self.address(job.get("dst"), job.get("dst_offset", 0)),
+            src2=self.address(job.get("src2"), job.get("src2_offset", 0)),
+            reserved=bytes([fill]) * 24,
+            root=self.root_value(job, root_n) if transform or "root" in job else 0,
+            coset_gen=self.coset_value(job),
+        )
+
+    def place(self, desc):
+        block = self.block
+        if block.ring_size == 0:
+            raise CaseError("no ring programmed")
+        index = self.next_slot
+        self.next_slot = (index + 1) % block.ring_size
+        addr = block.desc_addr(index)
+        for name, (base, n) in self.buffers.items():
+            if bm.overlaps(base, bm.SLOT_BYTES * n, addr, bm.DESC_BYTES):
+                raise CaseError("descriptor %d overlaps buffer %s" % (index, name))
+        block.mem.write_bytes(addr, desc.pack())
+        for base in (addr, addr + 64):
+            if base in self.preloaded:
+                self.emit("mem", "%x" % base, beat_hex(block.mem.beats[base]))
+            else:
+                self.preload_beat(base)
+        block.choices.pop(addr, None)
+        block.status_unknown.discard(addr)
+        self.used_slots[addr] = index
+        return index
+
+    # steps
+
+    def step_jobs(self, step):
+        block = self.block
+        jobs = step["jobs"]
+        if len(jobs) >= max(block.ring_size, 1):
+            raise CaseError("more jobs than the ring holds")
+        indices = []
+        for job in jobs:
+            desc = self.descriptor(job)
+            indices.append((self.place(desc), job))
+            self.dirty.update(name for name, (base, n) in self.buffers.items()
+                              if bm.overlaps(base, bm.SLOT_BYTES * n, desc.dst, bm.SLOT_BYTES * desc.n))
+        self.check_hazards(indices)
+        before = len(block.job_log)
+        self.apbw(bm.REG_RING_HEAD, self.next_slot)
+        self.pending = [index for index, _ in indices]
+        self.check_expectations(indices, block.job_log[before:])
+        if step.get("wait", True):
+            self.step_wait({})
+
+    def check_hazards(self, indices):
+        """Reject a later job writing what an earlier job in flight reads."""
+        block = self.block
+        descs = [bm.Descriptor.unpack(block.mem.read_bytes(block.desc_addr(i), bm.DESC_BYTES)) for i, _ in indices]
+        for later in range(len(descs)):
+            for earlier in range(max(0, later - 2), later):
+                a = descs[earlier]
+                b = descs[later]
+                length_a = bm.SLOT_BYTES * a.n
+                length_b = bm.SLOT_BYTES * b.n
+                sources = [a.src] + ([a.src2] if a.opcode == bm.OP_POINTWISE else [])
+                for source in sources:
+                    if a.log_n and b.log_n and bm.overlaps(source, length_a, b.dst, length_b) and source != b.dst:
+                        raise CaseError("job %d writes the source of job %d while both can be in flight" % (later, earlier))
+
+    def check_expectations(self, indices, log):
+        by_index = {}
+        for index, desc, outcome in log:
+            by_index[index] = outcome
+        for index, job in indices:
+            if "expect" not in job or index not in by_index:
+                continue
+            code = by_index[index].status & 0xF
+            if code != OUTCOMES[job["expect"]]:
+                raise CaseError("job at slot %d: model gives code %d, case expects %s" % (index, code, job["expect"]))
+
+    def step_statwait(self, step):
+        self.emit("statwait", self.block.status_writes, step.get("cycles", self.wait_cycles))
+
+    def step_wait(self, step):
+        block = self.block
+        cycles = step.get("cycles", self.wait_cycles)
+        if block.queue_error:
+            self.emit("poll", "%x" % bm.REG_STATUS, "2", "3", cycles)
+        elif block.status_write_failed:
+            self.emit("poll", "%x" % bm.REG_RING_TAIL, "%x" % block.tail, "ffff", cycles)
+            self.emit("poll", "%x" % bm.REG_STATUS, "0", "1", cycles)
+        else:
+            self.emit("statwait", block.status_writes, cycles)
+            self.emit("poll", "%x" % bm.REG_STATUS, "0", "1", cycles)
+        self.pending = []
+        if step.get("check", True):
+            self.step_check({})
+
+    def step_check(self, step):
+        """Check descriptors, the buffers written since the last check (every buffer when full) and registers."""
+        block = self.block
+        mem = block.mem
+        names = sorted(self.buffers) if step.get("full") else sorted(self.dirty)
+        self.dirty = set()
+        for addr in sorted(self.used_slots):
+            for base in (addr, addr + 64):
+                value = mem.beats.get(base, 0)
+                if base in block.choices:
+                    first, second = block.choices[base]
+                    self.emit("checkany", "%x" % base, beat_hex(FULL_MASK), beat_hex(first), beat_hex(second))
+                elif base in block.status_unknown:
+                    mask = FULL_MASK ^ STATUS_BYTES_MASK
+                    self.emit("check", "%x" % base, beat_hex(value & mask), beat_hex(mask))
+                else:
+                    self.emit("check", "%x" % base, beat_hex(value), beat_hex(FULL_MASK))
+        for name in names:
+            base, n = self.buffers[name]
+            for beat in bm.beats_of(base, bm.SLOT_BYTES * n):
+                if beat in mem.undefined:
+                    continue
+                self.emit("check", "%x" % beat, beat_hex(mem.beats.get(beat, 0)), beat_hex(FULL_MASK))
+        self.check_registers()
+
+    def check_registers(self):
+        block = self.block
+        self.apbr(bm.REG_CTRL)
+        self.apbr(bm.REG_STATUS, mask=0x73)
+        self.apbr(bm.REG_RING_HEAD)
+        self.apbr(bm.REG_RING_TAIL)
+        self.apbr(bm.REG_LAST_STATUS, mask=block.last_status_mask)
+        self.apbr(bm.REG_LAST_INDEX)
+        self.apbr(bm.REG_PERF_JOBS)
+        if block.queue_error:
+            self.apbr(bm.REG_QERR_INFO)
+            self.apbr(bm.REG_QERR_ADDR_LO)
+            self.apbr(bm.REG_QERR_ADDR_HI)
+        if block.irq_status_known:
+            self.apbr(bm.REG_IRQ_STATUS)
+            self.emit("irq", block.irq_level(), 4)
+
+    def step_abort(self, step):
+        block = self.block
+        count = step.get("in_flight", len(self.pending))
+        if count != len(self.pending) or count > 3:
+            raise CaseError("abort needs every queued job in flight, at most three")
+        self.emit("poll", "%x" % bm.REG_STATUS, "%x" % (count << 4), "70", step.get("cycles", self.wait_cycles))
+        self.apbw(bm.REG_CTRL, 2)
+        self.emit("poll", "%x" % bm.REG_STATUS, "0", "1", self.wait_cycles)
+        block.abort_jobs(self.pending)
+        self.pending = []
+        self.step_check({})
+
+    def step_reset(self, step):
+        block = self.block
+        if step.get("busy", True):
+            self.emit("poll", "%x" % bm.REG_STATUS, "1", "1", self.wait_cycles)
+        if step.get("idle"):
+            self.emit("idle", step["idle"])
+        self.emit("reset", step.get("cycles", 4))
+        block.lose_jobs(self.pending)
+        self.pending = []
+        block.reset()
+        self.next_slot = 0
+
+    def step_ring(self, step):
+        base = hexnum(step["base"])
+        self.apbw(bm.REG_RING_BASE_LO, base & 0xFFFFFFFF)
+        self.apbw(bm.REG_RING_BASE_HI, base >> 32)
+        self.apbw(bm.REG_RING_SIZE, step["size"])
+        self.next_slot = 0
+
+    def step_err(self, step):
+        if "buffer" in step:
+            base, _ = self.buffers[step["buffer"]]
+            lo = base + bm.SLOT_BYTES * step.get("element", 0)
+        elif "slot" in step:
+            lo = self.block.desc_addr(step["slot"])
+        else:
+            lo = hexnum(step["lo"])
+        hi = hexnum(step["hi"]) if "hi" in step else lo + step.get("length", 64) - 1
+        kind = step["kind"]
+        resp = step.get("resp", bm.RESP_SLVERR)
+        self.block.rules.append(bm.ErrRule(lo, hi, kind, resp))
+        self.emit("err", "%x" % lo, "%x" % hi, kind, resp)
+
+    def step_irq(self, step):
+        level = step["level"]
+        if level != self.block.irq_level():
+            raise CaseError("case waits for irq %d, model gives %d" % (level, self.block.irq_level()))
+        self.emit("irq", level, step.get("cycles", 1000))
+
+    def run_step(self, step):
+        op = step["op"]
+        if "comment" in step:
+            self.comment(step["comment"])
+        if op == "jobs":
+            self.step_jobs(step)
+        elif op == "wait":
+            self.step_wait(step)
+        elif op == "statwait":
+            self.step_statwait(step)
+        elif op == "check":
+            self.step_check(step)
+        elif op == "apbw":
+            self.apbw(hexnum(step["offset"]), hexnum(step["value"]))
+        elif op == "apbr":
+            expect = hexnum(step["expect"]) if "expect" in step else None
+            self.apbr(hexnum(step["offset"]), expect, hexnum(step.get("mask", "ffffffff")))
+        elif op == "poll":
+            self.emit("poll", step["offset"], step["expect"], step.get("mask", "ffffffff"), step.get("cycles", self.wait_cycles))
+        elif op == "irq":
+            self.step_irq(step)
+        elif op == "idle":
+            self.emit("idle", step["cycles"])
+        elif op == "config":
+            self.emit("config", *step["args"])
+        elif op == "err":
+            self.step_err(step)
+        elif op == "errclear":
+            self.block.rules = []
+            self.emit("errclear")
+        elif op == "abort":
+            self.step_abort(step)
+        elif op == "reset":
+            self.step_reset(step)
+        elif op == "ring":
+            self.step_ring(step)
+        elif op == "period":
+            self.emit("period", step["first"], step["last"], step["max"])
+        elif op == "cycles":
+            self.emit("cycles", step["label"])
+        elif op == "show":
+            self.emit("show", step["offset"], step["label"])
+        else:
+            raise CaseError("unknown step %s" % op)
+
+    def generate(self):
+        case = self.case
+        for name in sorted(case.get("buffers", {})):
+            self.fill_buffer(name, case["buffers"][name])
+        self.check_buffer_overlap()
+        self.emit("config", *case.get("config", [20, 10, 10, 1, 1]))
+        if "ring" in case:
+            self.step_ring(case["ring"])
+        if case.get("irq_enable"):
+            self.apbw(bm.REG_IRQ_ENABLE, case["irq_enable"])
+        if case.get("enable", True):
+            self.apbw(bm.REG_CTRL, 1)
+        for step in case["steps"]:
+            self.run_step(step)
+        if case.get("final_check", True):
+            self.comment("every buffer")
+            self.step_check({"full": True})
+        self.emit("end")
+
+    def check_buffer_overlap(self):
+        items = sorted(self.buffers.items(), key=lambda item: item[1][0])
+        for (name_a, (a, n_a)), (name_b, (b, _)) in zip(items, items[1:]):
+            if a + bm.SLOT_BYTES * n_a > b:
+                raise CaseError("buffers %s and %s overlap" % (name_a, name_b))
+
+    def params(self):
+        build = self.case["build"]
+        lines = [
+            "LANES=%d" % build["lanes"],
+            "LOG_ONCHIP=%d" % build["log_onchip"],
+            "FIELD_W=%d" % self.field_w,
+            "MODULUS=256'h%064x" % self.fld.p,
+        ]
+        return "\n".join(lines) + "\n"
+
+    def script(self):
+        head = ["# %s" % self.name]
+        if "description" in self.case:
+            head.append("# " + self.case["description"])
+        return "\n".join(head + self.preload + self.body) + "\n"
+
+
+def case_names(folder):
+    return sorted(name[:-5] for name in os.listdir(folder) if name.endswith(".json"))
+
+
+def main(argv):
+    here = os.path.dirname(os.path.abspath(__file__))
+    default_cases = os.path.join(here, "..", "tests", "cases")
+    if len(argv) >= 2 and argv[1] == "--list":
+        for name in case_names(argv[2] if len(argv) > 2 else default_cases):
+            print(name)
+        return 0
+    if len(argv) != 3:
+        sys.stderr.write(__doc__)
+        return 2
+    path, outdir = argv[1], argv[2]
+    name = os.path.splitext(os.path.basename(path))[0]
+    with open(path) as handle:
+        case = json.load(handle)
+    generator = Generator(case, name)
+    try:
+        generator.generate()
+    except (CaseError, bm.ModelError) as error:
+        sys.stderr.write("%s: %s\n" % (path, error))
+        return 1
+    os.makedirs(outdir, exist_ok=True)
+    script_path = os.path.join(outdir, name + ".script")
+    with open(script_path, "w") as handle:
+        handle.write(generator.script())
+    with open(script_path + ".params", "w") as handle:
+        handle.write(generator.params())
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv))

@@ -1,0 +1,346 @@
+import json
+import os
+import random
+import re
+
+import galois
+import pytest
+
+import bnt_model as bm
+import gen_case
+
+SMALL_WIDTHS = [16, 32, 64]
+CASE_DIR = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
+
+
+def field(width):
+    return bm.Field(width, bm.MODULI[width])
+
+
+@pytest.mark.parametrize("width", SMALL_WIDTHS)
+@pytest.mark.parametrize("log_n", [1, 2, 3, 5, 7])
+def test_forward_matches_galois(width, log_n):
+    fld = field(width)
+    n = 1 << log_n
+    rng = random.Random(width * 100 + log_n)
+    x = [rng.randrange(fld.p) for _ in range(n)]
+    impulse = [0] * n
+    impulse[1] = 1
+    w = int(galois.ntt(impulse, modulus=fld.p)[1])
+    expected = [int(v) for v in galois.ntt(x, modulus=fld.p)]
+    assert bm.forward(fld, x, w) == expected
+    assert bm.inverse(fld, expected, fld.inverse(w)) == x
+    assert [int(v) for v in galois.intt(expected, modulus=fld.p)] == x
+
+
+@pytest.mark.parametrize("width", SMALL_WIDTHS + [256])
+@pytest.mark.parametrize("log_n", [1, 4, 5, 6])
+def test_direct_matches_fast(width, log_n):
+    fld = field(width)
+    n = 1 << log_n
+    rng = random.Random(log_n)
+    x = [rng.randrange(fld.p) for _ in range(n)]
+    w = fld.root_of_unity(n)
+    assert bm.ntt_direct(x, w, fld.p) == bm.ntt_fast(x, w, fld.p)
+
+
+@pytest.mark.parametrize("width", [16, 256])
+@pytest.mark.parametrize("layout", [0, 1])
+@pytest.mark.parametrize("coset", [0, 1])
+def test_inverse_of_forward(width, layout, coset):
+    fld = field(width)
+    for log_n in (1, 3, 8):
+        n = 1 << log_n
+        rng = random.Random(n + layout)
+        x = [rng.randrange(fld.p) for _ in range(n)]
+        x[0] = fld.p - 1
+        w = fld.root_of_unity(n)
+        g = fld.nonresidue() if coset else 1
+        spectrum = bm.forward(fld, x, w, g, layout)
+        assert bm.inverse(fld, spectrum, fld.inverse(w), fld.inverse(g), layout) == x
+
+
+def test_layout_is_bit_reversal():
+    fld = field(16)
+    n = 16
+    x = list(range(n))
+    w = fld.root_of_unity(n)
+    natural = bm.forward(fld, x, w, layout=0)
+    reversed_ = bm.forward(fld, x, w, layout=1)
+    for k in range(n):
+        assert reversed_[bm.bit_reverse(k, 4)] == natural[k]
+
+
+def test_coset_definition():
+    fld = field(32)
+    n = 8
+    x = [3, 1, 4, 1, 5, 9, 2, 6]
+    w = fld.root_of_unity(n)
+    g = 5
+    out = bm.forward(fld, x, w, g)
+    for k in range(n):
+        assert out[k] == sum(x[i] * pow(g, i, fld.p) * pow(w, i * k, fld.p) for i in range(n)) % fld.p
+
+
+@pytest.mark.parametrize("width", SMALL_WIDTHS + [256])
+def test_montgomery_identities(width):
+    fld = field(width)
+    p = fld.p
+    rng = random.Random(width)
+    for a, b in [(0, 0), (1, 1), (p - 1, p - 1), (p - 1, 1)] + [(rng.randrange(p), rng.randrange(p)) for _ in range(20)]:
+        c = fld.mont_mul(a, b)
+        assert 0 <= c < p
+        assert c * fld.radix % p == a * b % p
+        assert fld.mont_mul(fld.to_mont(a), fld.to_mont(b)) == fld.to_mont(a * b % p)
+        assert fld.from_mont(fld.to_mont(a)) == a
+    assert fld.mont_minus_one() == fld.to_mont(p - 1)
+
+
+def test_bls_constant_q():
+    q = 0x3D443AB0D7BF2839181B2C170004EC0653BA5BFFFFFE5BFDFFFFFFFEFFFFFFFF
+    assert bm.BLS12_381_R * q % (1 << 256) == (1 << 256) - 1
+
+
+@pytest.mark.parametrize("width", SMALL_WIDTHS + [256])
+def test_root_check(width):
+    fld = field(width)
+    for log_n in (1, 2, 6, 12):
+        n = 1 << log_n
+        w = fld.root_of_unity(n)
+        assert bm.root_ok(fld, fld.to_mont(w), log_n)
+        assert bm.root_ok(fld, fld.to_mont(pow(w, 3, fld.p)), log_n)
+        assert not bm.root_ok(fld, fld.to_mont(w) + fld.p, log_n)
+        assert not bm.root_ok(fld, fld.to_mont(pow(w, 2, fld.p)), log_n)
+        if log_n < fld.adicity:
+            assert not bm.root_ok(fld, fld.to_mont(fld.root_of_unity(2 * n)), log_n)
+    assert bm.root_ok(fld, fld.p - fld.r_mod, 1)
+    assert not bm.root_ok(fld, fld.r_mod, 1)
+
+
+def test_status_packing():
+    assert bm.pack_status(bm.DONE) == 1
+    assert bm.pack_status(bm.AXI_ERROR, 1, 3) == 0x74
+    assert bm.pack_status(bm.NON_CANONICAL, index=0xABCDEF) == 0xABCDEF03
+    word = bm.pack_status(bm.AXI_ERROR, 0, 2)
+    assert bm.unpack_status(word) == {"code": 4, "channel": 0, "resp": 2, "reserved": 0, "index": 0}
+
+
+def test_descriptor_packing():
+    desc = bm.Descriptor(
+        opcode=bm.OP_INVERSE, log_n=12, coset=1, layout=1, irq=1, status=0x55, err_addr=0x1122334455667788,
+        src=0x1000, dst=0x2000, src2=0x3000, root=(1 << 255) | 7, coset_gen=9,
+    )
+    data = desc.pack()
+    assert len(data) == 128
+    assert int.from_bytes(data[0:4], "little") == 1 | 1 << 2 | 1 << 3 | 12 << 4 | 1 << 9
+    assert data[4] == 0x55
+    assert data[8:16] == bytes.fromhex("8877665544332211")
+    assert int.from_bytes(data[16:24], "little") == 0x1000
+    assert int.from_bytes(data[24:32], "little") == 0x2000
+    assert int.from_bytes(data[32:40], "little") == 0x3000
+    assert data[95] == 0x80 and data[64] == 7
+    assert data[96] == 9
+    assert bm.Descriptor.unpack(data) == desc
+
+
+def run_one(block, desc, ring_base=0x100000):
+    block.apb_write(bm.REG_CTRL, 0)
+    block.apb_write(bm.REG_RING_BASE_LO, ring_base)
+    block.apb_write(bm.REG_RING_SIZE, 4)
+    block.mem.write_bytes(ring_base, desc.pack())
+    block.apb_write(bm.REG_CTRL, 1)
+    block.apb_write(bm.REG_RING_HEAD, 1)
+    status = int.from_bytes(block.mem.read_bytes(ring_base + 4, 4), "little")
+    err_addr = int.from_bytes(block.mem.read_bytes(ring_base + 8, 8), "little")
+    return status, err_addr
+
+
+def small_block():
+    block = bm.Block(1, 6, 16, bm.MODULI[16])
+    fld = block.fld
+    x = [i * 7 % fld.p for i in range(16)]
+    block.mem.write_vector(0x10000, x)
+    block.mem.write_vector(0x11000, x)
+    return block, x
+
+
+def test_outcome_priority():
+    block, x = small_block()
+    fld = block.fld
+    good_root = fld.to_mont(fld.root_of_unity(16))
+    base = dict(opcode=bm.OP_FORWARD, log_n=4, src=0x10000, dst=0x20000, root=good_root)
+    assert run_one(block, bm.Descriptor(**base)) == (1, 0)
+    assert block.mem.read_vector(0x20000, 16) == bm.forward(fld, x, fld.root_of_unity(16))
+
+    block, x = small_block()
+    block.rules.append(bm.ErrRule(0x10000, 0x1003F, "r", 3))
+    bad = dict(base, root=fld.r_mod)
+    assert run_one(block, bm.Descriptor(**bad)) == (bm.BAD_ROOT, 0)
+    assert run_one(bm.Block(1, 6, 16, bm.MODULI[16]), bm.Descriptor(**dict(bad, opcode=3)))[0] == bm.BAD_DESC
+    status, err_addr = run_one(block, bm.Descriptor(**base), ring_base=0x200000)
+    assert status == bm.pack_status(bm.AXI_ERROR, 0, 3) and err_addr == 0x10000
+
+    block, x = small_block()
+    block.mem.write_vector(0x10000 + 32 * 9, [fld.p])
+    block.mem.write_vector(0x10000 + 32 * 5, [1 << 16])
+    block.mem.write_vector(0x20000, [0xAB] * 16)
+    assert run_one(block, bm.Descriptor(**base)) == (bm.pack_status(bm.NON_CANONICAL, index=5), 0)
+    assert block.mem.read_vector(0x20000, 16) == [0xAB] * 16
+
+    block, x = small_block()
+    block.mem.write_vector(0x10000 + 32 * 9, [fld.p])
+    block.mem.write_vector(0x11000 + 32 * 4, [fld.p + 3])
+    pw = dict(opcode=bm.OP_POINTWISE, log_n=4, src=0x10000, src2=0x11000, dst=0x20000)
+    assert run_one(block, bm.Descriptor(**pw))[0] == bm.pack_status(bm.NON_CANONICAL, index=4)
+
+
+@pytest.mark.parametrize(
+    "change",
+    [
+        {"opcode": 3},
+        {"log_n": 0},
+        {"log_n": 7},
+        {"log_n": 31},
+        {"src": 0x10020},
+        {"dst": 0x20010},
+        {"coset": 1, "coset_gen": 0x3001},
+        {"coset": 1, "coset_gen": 1 << 16},
+    ],
+)
+def test_bad_descriptor(change):
+    block, _ = small_block()
+    fld = block.fld
+    desc = dict(opcode=bm.OP_FORWARD, log_n=4, src=0x10000, dst=0x20000, root=fld.to_mont(fld.root_of_unity(16)))
+    desc.update(change)
+    assert run_one(block, bm.Descriptor(**desc)) == (bm.BAD_DESC, 0)
+
+
+def test_pointwise_ignores_root_and_coset():
+    block, x = small_block()
+    fld = block.fld
+    desc = bm.Descriptor(
+        opcode=bm.OP_POINTWISE, log_n=4, coset=1, coset_gen=1 << 200, root=1 << 200, src=0x10000, src2=0x11000, dst=0x20000
+    )
+    assert run_one(block, desc) == (1, 0)
+    assert block.mem.read_vector(0x20000, 16) == [fld.mont_mul(a, a) for a in x]
+
+
+def test_same_destination_later_job_remains():
+    block, x = small_block()
+    fld = block.fld
+    root = fld.p - fld.r_mod
+    block.apb_write(bm.REG_RING_BASE_LO, 0x100000)
+    block.apb_write(bm.REG_RING_SIZE, 4)
+    first = bm.Descriptor(log_n=1, src=0x10000, dst=0x30000, root=root)
+    second = bm.Descriptor(log_n=1, src=0x10040, dst=0x30000, root=root)
+    block.mem.write_bytes(0x100000, first.pack())
+    block.mem.write_bytes(0x100080, second.pack())
+    block.apb_write(bm.REG_CTRL, 1)
+    block.apb_write(bm.REG_RING_HEAD, 2)
+    assert block.tail == 2 and block.perf_jobs == 2
+    assert block.mem.read_vector(0x30000, 2) == bm.forward(fld, x[2:4], fld.p - 1)
+
+
+def test_ring_registers():
+    block = bm.Block(4, 12, 256, bm.BLS12_381_R)
+    assert block.register(bm.REG_CAPS) == 4 | 12 << 8 | 12 << 16
+    block.apb_write(bm.REG_RING_BASE_LO, 0x12345FFF)
+    assert block.register(bm.REG_RING_BASE_LO) == 0x12345F80
+    block.apb_write(bm.REG_RING_SIZE, 8)
+    block.apb_write(bm.REG_RING_HEAD, 8)
+    assert block.head == 0
+    block.apb_write(bm.REG_CTRL, 1)
+    block.apb_write(bm.REG_RING_SIZE, 4)
+    assert block.ring_size == 8
+
+
+# scenario script syntax
+
+HEX = re.compile(r"^[0-9a-f]+$")
+DEC = re.compile(r"^[0-9]+$")
+BEAT = re.compile(r"^[0-9a-f]{128}$")
+COMMANDS = {
+    "config": ["dec", "dec", "dec", "bit", "dec"],
+    "mem": ["addr", "beat"],
+    "apbw": ["hex", "hex32"],
+    "apbr": ["hex", "hex32", "hex32"],
+    "show": ["hex", "label"],
+    "poll": ["hex", "hex32", "hex32", "dec"],
+    "irq": ["bit", "dec"],
+    "idle": ["dec"],
+    "check": ["addr", "beat", "beat"],
+    "checkany": ["addr", "beat", "beat", "beat"],
+    "err": ["hex", "hex", "kind", "resp"],
+    "errclear": [],
+    "reset": ["dec"],
+    "statwait": ["dec", "dec"],
+    "period": ["dec", "dec", "dec"],
+    "cycles": ["label"],
+    "end": [],
+}
+
+
+def token_ok(kind, token):
+    if kind == "dec":
+        return bool(DEC.match(token))
+    if kind == "bit":
+        return token in ("0", "1")
+    if kind == "hex":
+        return bool(HEX.match(token))
+    if kind == "hex32":
+        return bool(HEX.match(token)) and int(token, 16) < 1 << 32
+    if kind == "addr":
+        return bool(HEX.match(token)) and int(token, 16) % 64 == 0
+    if kind == "beat":
+        return bool(BEAT.match(token))
+    if kind == "kind":
+        return token in ("r", "w")
+    if kind == "resp":
+        return token in ("2", "3")
+    return bool(token) and " " not in token
+
+
+def parse_script(text):
+    """Return (commands, checks) or raise AssertionError naming the bad line."""
+    commands = 0
+    checks = 0
+    ended = False
+    for number, line in enumerate(text.split("\n"), 1):
+        if not line or line.startswith("#"):
+            continue
+        assert not ended, "line %d after end" % number
+        tokens = line.split(" ")
+        assert tokens[0] in COMMANDS, "line %d: unknown command %s" % (number, tokens[0])
+        kinds = COMMANDS[tokens[0]]
+        assert len(tokens) == len(kinds) + 1, "line %d: %d arguments" % (number, len(tokens) - 1)
+        for kind, token in zip(kinds, tokens[1:]):
+            assert token_ok(kind, token), "line %d: bad %s %s" % (number, kind, token)
+        commands += 1
+        if tokens[0] in ("apbr", "poll", "irq", "check", "checkany", "statwait", "period"):
+            checks += 1
+        if tokens[0] == "end":
+            ended = True
+    return commands, checks
+
+
+def test_parser_rejects_bad_lines():
+    with pytest.raises(AssertionError):
+        parse_script("check 40 00 ff\n")
+    with pytest.raises(AssertionError):
+        parse_script("apbw 10\n")
+    with pytest.raises(AssertionError):
+        parse_script("mem 20 " + "0" * 128 + "\n")
+    assert parse_script("# x\n\napbr 0 424e5401 ffffffff\nend\n") == (2, 1)
+
+
+@pytest.mark.parametrize("name", gen_case.case_names(CASE_DIR))
+def test_case_generates(name, tmp_path):
+    with open(os.path.join(CASE_DIR, name + ".json")) as handle:
+        case = json.load(handle)
+    generator = gen_case.Generator(case, name)
+    generator.generate()
+    commands, checks = parse_script(generator.script())
+    assert checks > 0
+    params = dict(line.split("=", 1) for line in generator.params().split())
+    assert set(params) == {"LANES", "LOG_ONCHIP", "FIELD_W", "MODULUS"}
+    assert re.match(r"^256'h[0-9a-f]{64}$", params["MODULUS"])
