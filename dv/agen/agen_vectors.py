@@ -1,0 +1,166 @@
+#!/usr/bin/env python3
+"""Writes compute jobs for the agen, scratchpad and lane testbench.
+
+Each job is a header line followed by one line per element: the scratchpad
+image before and after the job, the stage table entry and the factor table
+entry, in hex. The expected image comes from a recursive transform of the
+element values, checked against the direct sum for small sizes.
+"""
+
+import argparse
+import random
+
+GENERATORS = {0x3001: 11, 0x7F000001: 3, 0x7FFFFFF900000001: 3}
+BLS_P = 0x73EDA753299D7D483339D80809A1D80553BDA402FFFE5BFEFFFFFFFF00000001
+GENERATORS[BLS_P] = 7
+
+
+def bitrev(value, bits):
+    return int(format(value, f"0{bits}b")[::-1], 2) if bits else 0
+
+
+def dft(values, root, p):
+    n = len(values)
+    return [sum(values[i] * pow(root, i * k, p) for i in range(n)) % p for k in range(n)]
+
+
+def fft(values, root, p):
+    n = len(values)
+    if n == 1:
+        return list(values)
+    even = fft(values[0::2], root * root % p, p)
+    odd = fft(values[1::2], root * root % p, p)
+    out = [0] * n
+    factor = 1
+    for k in range(n // 2):
+        t = factor * odd[k] % p
+        out[k] = (even[k] + t) % p
+        out[k + n // 2] = (even[k] - t) % p
+        factor = factor * root % p
+    return out
+
+
+def transform(values, root, p):
+    result = fft(values, root, p)
+    if len(values) <= 64:
+        assert result == dft(values, root, p)
+    return result
+
+
+def make_job(kind, log_n, p, width, rng, buffer, stage_buf, factor_buf):
+    n = 1 << log_n
+    r = (1 << width) % p
+    root = pow(GENERATORS[p], (p - 1) >> log_n, p)
+    coset = rng.randrange(2, p)
+    stage = [0] * n
+    for s in range(log_n):
+        w_s = pow(root, n >> (s + 1), p)
+        for j in range(1 << s):
+            stage[(1 << s) + j] = pow(w_s, j, p) * r % p
+    factor = [rng.randrange(p) for _ in range(n)]
+    x = [rng.randrange(p) for _ in range(n)]
+    for index, value in enumerate((0, 1, p - 1)):
+        if index < n:
+            x[index] = value
+    header = dict(dif=0, pre=0, post=0, skip=0, table=0, const=0)
+
+    if kind == "dif":
+        # natural in, bit-reversed out
+        image = x
+        spectrum = transform(x, root, p)
+        expected = [spectrum[bitrev(k, log_n)] for k in range(n)]
+        header.update(dif=1)
+    elif kind == "dif_coset":
+        # factor entry e holds g^e for the natural-order load
+        factor = [pow(coset, e, p) * r % p for e in range(n)]
+        image = x
+        spectrum = transform([x[i] * pow(coset, i, p) % p for i in range(n)], root, p)
+        expected = [spectrum[bitrev(k, log_n)] for k in range(n)]
+        header.update(dif=1, pre=1, table=1)
+    elif kind == "dit":
+        # bit-reversed in, natural out
+        image = [x[bitrev(a, log_n)] for a in range(n)]
+        expected = transform(x, root, p)
+    elif kind == "dit_coset":
+        # bit-reversed load, so entry rev(i) holds g^i
+        factor = [pow(coset, bitrev(e, log_n), p) * r % p for e in range(n)]
+        image = [x[bitrev(a, log_n)] for a in range(n)]
+        expected = transform([x[i] * pow(coset, i, p) % p for i in range(n)], root, p)
+        header.update(pre=1, table=1)
+    elif kind == "dit_inverse":
+        # inverse root, then the constant N^-1
+        inverse_root = pow(root, p - 2, p)
+        for s in range(log_n):
+            w_s = pow(inverse_root, n >> (s + 1), p)
+            for j in range(1 << s):
+                stage[(1 << s) + j] = pow(w_s, j, p) * r % p
+        n_inv = pow(n, p - 2, p)
+        image = [x[bitrev(a, log_n)] for a in range(n)]
+        expected = [v * n_inv % p for v in transform(x, inverse_root, p)]
+        header.update(post=1, const=n_inv * r % p)
+    elif kind == "dit_inverse_coset":
+        inverse_root = pow(root, p - 2, p)
+        for s in range(log_n):
+            w_s = pow(inverse_root, n >> (s + 1), p)
+            for j in range(1 << s):
+                stage[(1 << s) + j] = pow(w_s, j, p) * r % p
+        n_inv = pow(n, p - 2, p)
+        factor = [n_inv * pow(coset, e, p) * r % p for e in range(n)]
+        image = [x[bitrev(a, log_n)] for a in range(n)]
+        expected = [
+            v * n_inv * pow(coset, i, p) % p
+            for i, v in enumerate(transform(x, inverse_root, p))
+        ]
+        header.update(post=1, table=1)
+    elif kind == "pointwise":
+        r_inv = pow(r, p - 2, p)
+        image = x
+        expected = [x[e] * factor[e] * r_inv % p for e in range(n)]
+        header.update(skip=1, post=1, table=1)
+    else:
+        raise ValueError(kind)
+
+    lines = [
+        f"{log_n} {header['dif']} {header['pre']} {header['post']} {header['skip']} "
+        f"{header['table']} {header['const']:x} {buffer} {stage_buf} {factor_buf}"
+    ]
+    digits = (width + 3) // 4
+    for e in range(n):
+        lines.append(
+            f"{image[e]:0{digits}x} {expected[e]:0{digits}x} "
+            f"{stage[e]:0{digits}x} {factor[e]:0{digits}x}"
+        )
+    return lines
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--width", type=int, required=True)
+    parser.add_argument("--modulus", type=lambda text: int(text, 0), required=True)
+    parser.add_argument("--log-n", type=int, nargs="+", required=True)
+    parser.add_argument(
+        "--kinds",
+        nargs="+",
+        default=["dif", "dit", "dif_coset", "dit_coset", "dit_inverse", "dit_inverse_coset",
+                 "pointwise"],
+    )
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+
+    rng = random.Random(args.seed)
+    lines = []
+    job = 0
+    for log_n in args.log_n:
+        for kind in args.kinds:
+            stage_buf = rng.randrange(2)
+            lines += make_job(kind, log_n, args.modulus, args.width, rng, job % 2, stage_buf,
+                              1 - stage_buf)
+            job += 1
+    with open(args.out, "w") as out:
+        out.write(f"{job}\n")
+        out.write("\n".join(lines) + "\n")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,355 @@
+module tb_agen
+  import bnt_pkg::*;
+#(
+    parameter int unsigned LANES = 4,
+    parameter int unsigned LOG_ONCHIP = 6,
+    parameter int unsigned FIELD_W = 16,
+    parameter logic [255:0] MODULUS = 256'h3001
+);
+
+  localparam int unsigned ELEMENTS = 1 << LOG_ONCHIP;
+  localparam int unsigned LANE_TAG_W = 2 * LOG_ONCHIP + 1;
+  localparam int unsigned WATCHDOG_CYCLES = 2000000;
+  localparam int unsigned JOB_TIMEOUT_CYCLES = 200000;
+
+  logic i_clk;
+  logic i_rst_n;
+
+  initial i_clk = 1'b0;
+  always #5 i_clk = !i_clk;
+
+  // compute request
+  logic cmp_valid;
+  cmp_req_t cmp_req;
+  logic cmp_ready;
+  logic cmp_done;
+  logic cmp_buf;
+
+  // scratchpad compute ports
+  logic [2*LANES-1:0] crd_valid;
+  logic [2*LANES-1:0][LOG_ONCHIP-1:0] crd_addr;
+  logic [2*LANES-1:0][FIELD_W-1:0] crd_data;
+  logic [2*LANES-1:0] cwr_valid;
+  logic [2*LANES-1:0][LOG_ONCHIP-1:0] cwr_addr;
+  logic [2*LANES-1:0][FIELD_W-1:0] cwr_data;
+
+  // scratchpad dma ports
+  logic dwr_valid;
+  logic dwr_buf;
+  logic [1:0][LOG_ONCHIP-1:0] dwr_addr;
+  logic [1:0][FIELD_W-1:0] dwr_data;
+  logic drd_valid;
+  logic drd_buf;
+  logic [1:0][LOG_ONCHIP-1:0] drd_addr;
+  logic [1:0][FIELD_W-1:0] drd_data;
+
+  // twiddle reads
+  logic [LANES-1:0] twr_valid;
+  logic twr_buf;
+  logic [LANES-1:0][LOG_ONCHIP-1:0] twr_addr;
+  logic [LANES-1:0][FIELD_W-1:0] twr_data;
+
+  // lanes
+  logic [LANES-1:0] lane_in_valid;
+  lane_mode_e lane_mode;
+  logic [LANES-1:0][FIELD_W-1:0] lane_in_a;
+  logic [LANES-1:0][FIELD_W-1:0] lane_in_b;
+  logic [LANES-1:0][FIELD_W-1:0] lane_in_w;
+  logic [LANES-1:0][LANE_TAG_W-1:0] lane_in_tag;
+  logic [LANES-1:0] lane_out_valid;
+  logic [LANES-1:0][FIELD_W-1:0] lane_out_a;
+  logic [LANES-1:0][FIELD_W-1:0] lane_out_b;
+  logic [LANES-1:0][LANE_TAG_W-1:0] lane_out_tag;
+  logic [2:0] lane_ops;
+
+  bnt_agen #(
+      .LANES     (LANES),
+      .LOG_ONCHIP(LOG_ONCHIP),
+      .FIELD_W   (FIELD_W)
+  ) u_agen (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_cmp_valid (cmp_valid),
+      .i_cmp       (cmp_req),
+      .o_cmp_ready (cmp_ready),
+      .o_cmp_done  (cmp_done),
+      .o_cmp_buf   (cmp_buf),
+      .o_crd_valid (crd_valid),
+      .o_crd_addr  (crd_addr),
+      .i_crd_data  (crd_data),
+      .o_cwr_valid (cwr_valid),
+      .o_cwr_addr  (cwr_addr),
+      .o_cwr_data  (cwr_data),
+      .o_twr_valid (twr_valid),
+      .o_twr_buf   (twr_buf),
+      .o_twr_addr  (twr_addr),
+      .i_twr_data  (twr_data),
+      .o_lane_valid(lane_in_valid),
+      .o_lane_mode (lane_mode),
+      .o_lane_a    (lane_in_a),
+      .o_lane_b    (lane_in_b),
+      .o_lane_w    (lane_in_w),
+      .o_lane_tag  (lane_in_tag),
+      .i_lane_valid(lane_out_valid),
+      .i_lane_a    (lane_out_a),
+      .i_lane_b    (lane_out_b),
+      .i_lane_tag  (lane_out_tag),
+      .o_lane_ops  (lane_ops)
+  );
+
+  bnt_spad #(
+      .LANES     (LANES),
+      .LOG_ONCHIP(LOG_ONCHIP),
+      .FIELD_W   (FIELD_W)
+  ) u_spad (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_cmp_buf  (cmp_buf),
+      .i_crd_valid(crd_valid),
+      .i_crd_addr (crd_addr),
+      .o_crd_data (crd_data),
+      .i_cwr_valid(cwr_valid),
+      .i_cwr_addr (cwr_addr),
+      .i_cwr_data (cwr_data),
+      .i_dwr_valid(dwr_valid),
+      .i_dwr_buf  (dwr_buf),
+      .i_dwr_addr (dwr_addr),
+      .i_dwr_data (dwr_data),
+      .i_drd_valid(drd_valid),
+      .i_drd_buf  (drd_buf),
+      .i_drd_addr (drd_addr),
+      .o_drd_data (drd_data)
+  );
+
+  tb_twiddle_model #(
+      .LANES     (LANES),
+      .LOG_ONCHIP(LOG_ONCHIP),
+      .FIELD_W   (FIELD_W)
+  ) u_twiddle (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_rd_valid(twr_valid),
+      .i_rd_buf  (twr_buf),
+      .i_rd_addr (twr_addr),
+      .o_rd_data (twr_data)
+  );
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    bnt_lane #(
+        .FIELD_W(FIELD_W),
+        .MODULUS(MODULUS),
+        .TAG_W  (LANE_TAG_W)
+    ) u_lane (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(lane_in_valid[lane]),
+        .i_mode (lane_mode),
+        .i_a    (lane_in_a[lane]),
+        .i_b    (lane_in_b[lane]),
+        .i_w    (lane_in_w[lane]),
+        .i_tag  (lane_in_tag[lane]),
+        .o_valid(lane_out_valid[lane]),
+        .o_a    (lane_out_a[lane]),
+        .o_b    (lane_out_b[lane]),
+        .o_tag  (lane_out_tag[lane])
+    );
+  end
+
+  // job image
+  logic [FIELD_W-1:0] image[ELEMENTS];
+  logic [FIELD_W-1:0] expected[ELEMENTS];
+  logic computing;
+  longint lane_op_count;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) lane_op_count <= 0;
+    else lane_op_count <= lane_op_count + longint'(lane_ops);
+  end
+
+  task automatic dma_write(input logic buffer, input int unsigned count);
+    for (int unsigned element = 0; element < count; element += 2) begin
+      dwr_valid <= 1'b1;
+      dwr_buf <= buffer;
+      dwr_addr[0] <= LOG_ONCHIP'(element);
+      dwr_addr[1] <= LOG_ONCHIP'(element + 1);
+      dwr_data[0] <= image[element];
+      dwr_data[1] <= element + 1 < count ? image[element+1] : '0;
+      @(posedge i_clk);
+    end
+    dwr_valid <= 1'b0;
+  endtask
+
+  task automatic dma_check(input logic buffer, input int unsigned count, input int job,
+                           inout int errors);
+    for (int unsigned element = 0; element < count + 4; element += 2) begin
+      if (element < count) begin
+        drd_valid <= 1'b1;
+        drd_buf <= buffer;
+        drd_addr[0] <= LOG_ONCHIP'(element);
+        drd_addr[1] <= LOG_ONCHIP'(element + 1);
+      end else begin
+        drd_valid <= 1'b0;
+      end
+      @(posedge i_clk);
+      // data of the read two cycles back
+      if (element >= 4 + 2 * SPAD_RD_LATENCY - 4 && element - 2 * SPAD_RD_LATENCY < count) begin
+        for (int half = 0; half < 2; half++) begin
+          int unsigned index;
+          index = element - 2 * SPAD_RD_LATENCY + half;
+          if (index < count && drd_data[half] !== expected[index]) begin
+            errors++;
+            $error("job %0d element %0d: got %h, expected %h", job, index, drd_data[half],
+                   expected[index]);
+          end
+        end
+      end
+    end
+    drd_valid <= 1'b0;
+  endtask
+
+  // dma traffic on the other buffer while the compute runs, a read or a write per cycle
+  always @(posedge i_clk) begin
+    int unsigned choice;
+    int unsigned row;
+    choice = $urandom_range(3);
+    row = $urandom_range(ELEMENTS / 2 - 1);
+    if (computing) begin
+      dwr_valid <= choice == 0;
+      dwr_buf <= !cmp_req.buf_sel;
+      dwr_addr[0] <= LOG_ONCHIP'(2 * row);
+      dwr_addr[1] <= LOG_ONCHIP'(2 * row + 1);
+      dwr_data <= {$urandom, $urandom};
+      drd_valid <= choice == 1;
+      drd_buf <= !cmp_req.buf_sel;
+      drd_addr[0] <= LOG_ONCHIP'(2 * row);
+      drd_addr[1] <= LOG_ONCHIP'(2 * row + 1);
+    end
+  end
+
+  initial begin
+    string path;
+    int fd;
+    int seed;
+    int jobs;
+    int errors;
+    int checked;
+    longint start;
+    longint cycles;
+    longint ops;
+    int log_n, dif, pre, post, skip, table_scale, buffer, stage_buf, factor_buf;
+    logic [FIELD_W-1:0] scale_const, in_value, out_value, stage_value, factor_value;
+    int unsigned count;
+
+    if (!$value$plusargs("jobs=%s", path)) $fatal(1, "+jobs=FILE is required");
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    if ($fscanf(fd, "%d", jobs) != 1 || jobs <= 0) $fatal(1, "bad job count in %s", path);
+
+    errors = 0;
+    checked = 0;
+    computing = 1'b0;
+    i_rst_n = 1'b0;
+    cmp_valid = 1'b0;
+    cmp_req = '0;
+    dwr_valid = 1'b0;
+    dwr_buf = 1'b0;
+    dwr_addr = '0;
+    dwr_data = '0;
+    drd_valid = 1'b0;
+    drd_buf = 1'b0;
+    drd_addr = '0;
+    repeat (4) @(posedge i_clk);
+    i_rst_n <= 1'b1;
+    @(posedge i_clk);
+
+    for (int job = 0; job < jobs; job++) begin
+      if ($fscanf(
+              fd,
+              "%d %d %d %d %d %d %h %d %d %d",
+              log_n,
+              dif,
+              pre,
+              post,
+              skip,
+              table_scale,
+              scale_const,
+              buffer,
+              stage_buf,
+              factor_buf
+          ) != 10) begin
+        $fatal(1, "bad header of job %0d", job);
+      end
+      count = 1 << log_n;
+      if (log_n > LOG_ONCHIP) $fatal(1, "job %0d does not fit", job);
+      for (int unsigned element = 0; element < count; element++) begin
+        if ($fscanf(fd, "%h %h %h %h", in_value, out_value, stage_value, factor_value) != 4) begin
+          $fatal(1, "bad element %0d of job %0d", element, job);
+        end
+        image[element] = in_value;
+        expected[element] = out_value;
+        u_twiddle.write_entry(stage_buf[0], element, stage_value);
+        u_twiddle.write_entry(factor_buf[0], element, factor_value);
+      end
+
+      dma_write(buffer[0], count);
+
+      cmp_req <= '0;
+      cmp_req.slot <= JOB_ID_W'(job);
+      cmp_req.buf_sel <= buffer[0];
+      cmp_req.log_n <= LOG_N_W'(log_n);
+      cmp_req.dif <= dif[0];
+      cmp_req.pre_scale <= pre[0];
+      cmp_req.post_scale <= post[0];
+      cmp_req.skip_stages <= skip[0];
+      cmp_req.scale_table <= table_scale[0];
+      cmp_req.scale_const <= SLOT_W'(scale_const);
+      cmp_req.stage_buf <= stage_buf[0];
+      cmp_req.factor_buf <= factor_buf[0];
+      cmp_valid <= 1'b1;
+      @(posedge i_clk);
+      while (!cmp_ready) @(posedge i_clk);
+      cmp_valid <= 1'b0;
+      start = $time / 10;
+      ops   = lane_op_count;
+      computing <= 1'b1;
+      @(posedge i_clk);
+      while (!cmp_done) begin
+        if ($time / 10 - start > JOB_TIMEOUT_CYCLES) $fatal(1, "job %0d did not finish", job);
+        @(posedge i_clk);
+      end
+      cycles = $time / 10 - start;
+      computing <= 1'b0;
+      @(posedge i_clk);
+      dwr_valid <= 1'b0;
+      drd_valid <= 1'b0;
+      @(posedge i_clk);
+      $display(
+          "job %0d: log_n %0d dif %0d pre %0d post %0d skip %0d table %0d, %0d cycles, %0d lane ops",
+          job, log_n, dif, pre, post, skip, table_scale, cycles, lane_op_count - ops);
+
+      dma_check(buffer[0], count, job, errors);
+      checked++;
+    end
+    $fclose(fd);
+
+    if (errors != 0 || checked != jobs)
+      $error("agen test failed: %0d errors, %0d of %0d jobs", errors, checked, jobs);
+    else
+      $display(
+          "agen test passed: %0d jobs, LANES %0d, LOG_ONCHIP %0d, FIELD_W %0d",
+          checked,
+          LANES,
+          LOG_ONCHIP,
+          FIELD_W
+      );
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge i_clk);
+    $fatal(1, "watchdog: test did not finish in %0d cycles", WATCHDOG_CYCLES);
+  end
+
+endmodule

@@ -1,0 +1,532 @@
+module bnt_agen
+  import bnt_pkg::*;
+#(
+    parameter  int unsigned LANES      = 4,
+    parameter  int unsigned LOG_ONCHIP = 12,
+    parameter  int unsigned FIELD_W    = 256,
+    localparam int unsigned LANE_TAG_W = 2 * LOG_ONCHIP + 1
+) (
+    input  logic                                     i_clk,
+    input  logic                                     i_rst_n,
+    input  logic                                     i_cmp_valid,
+    input  cmp_req_t                                 i_cmp,
+    output logic                                     o_cmp_ready,
+    output logic                                     o_cmp_done,
+    output logic                                     o_cmp_buf,
+    output logic       [2*LANES-1:0]                 o_crd_valid,
+    output logic       [2*LANES-1:0][LOG_ONCHIP-1:0] o_crd_addr,
+    input  logic       [2*LANES-1:0][   FIELD_W-1:0] i_crd_data,
+    output logic       [2*LANES-1:0]                 o_cwr_valid,
+    output logic       [2*LANES-1:0][LOG_ONCHIP-1:0] o_cwr_addr,
+    output logic       [2*LANES-1:0][   FIELD_W-1:0] o_cwr_data,
+    output logic       [  LANES-1:0]                 o_twr_valid,
+    output logic                                     o_twr_buf,
+    output logic       [  LANES-1:0][LOG_ONCHIP-1:0] o_twr_addr,
+    input  logic       [  LANES-1:0][   FIELD_W-1:0] i_twr_data,
+    output logic       [  LANES-1:0]                 o_lane_valid,
+    output lane_mode_e                               o_lane_mode,
+    output logic       [  LANES-1:0][   FIELD_W-1:0] o_lane_a,
+    output logic       [  LANES-1:0][   FIELD_W-1:0] o_lane_b,
+    output logic       [  LANES-1:0][   FIELD_W-1:0] o_lane_w,
+    output logic       [  LANES-1:0][LANE_TAG_W-1:0] o_lane_tag,
+    input  logic       [  LANES-1:0]                 i_lane_valid,
+    input  logic       [  LANES-1:0][   FIELD_W-1:0] i_lane_a,
+    input  logic       [  LANES-1:0][   FIELD_W-1:0] i_lane_b,
+    input  logic       [  LANES-1:0][LANE_TAG_W-1:0] i_lane_tag,
+    output logic       [        2:0]                 o_lane_ops
+);
+
+  localparam int unsigned ADDR_W = LOG_ONCHIP;
+  localparam int unsigned ELEMENTS = 1 << LOG_ONCHIP;
+  localparam int unsigned LOG_LANES = $clog2(LANES);
+  localparam int unsigned LANE_W = LOG_LANES > 0 ? LOG_LANES : 1;
+  localparam int unsigned PASS_W = $clog2(LOG_ONCHIP + 3);
+  localparam int unsigned LANE_OPS_W = 3;
+
+  if (LANES != 1 && LANES != 2 && LANES != 4) begin : g_lanes_check
+    $error("LANES must be 1, 2 or 4");
+  end
+
+  // pass layout: group bits, lane offsets and twiddle sharing
+  typedef struct packed {
+    logic                         scale;
+    logic [LOG_N_W-1:0]           stage;
+    logic [ADDR_W-1:0]            mask;
+    logic [ADDR_W-1:0]            pair;
+    logic [LANES-1:0]             lane_on;
+    logic [LANES-1:0][ADDR_W-1:0] lane_offset;
+    logic [LANES-1:0]             twiddle_read;
+    logic [LANES-1:0][LANE_W-1:0] twiddle_source;
+    logic [ADDR_W-1:0]            last_group;
+  } layout_t;
+
+  typedef struct packed {
+    logic [PASS_W-1:0]            pass;
+    logic                         has_dep;
+    logic [ADDR_W-1:0]            dep;
+    logic                         scale;
+    logic [LANES-1:0]             lane_on;
+    logic [LANES-1:0][ADDR_W-1:0] addr_a;
+    logic [LANES-1:0][ADDR_W-1:0] addr_b;
+    logic [LANES-1:0]             twiddle_read;
+    logic [LANES-1:0][ADDR_W-1:0] twiddle_addr;
+    logic [LANES-1:0][LANE_W-1:0] twiddle_source;
+  } group_t;
+
+  typedef struct packed {
+    logic                         scale;
+    logic                         use_const;
+    logic [LANES-1:0][ADDR_W-1:0] addr_a;
+    logic [LANES-1:0][ADDR_W-1:0] addr_b;
+    logic [LANES-1:0][LANE_W-1:0] twiddle_source;
+  } issued_t;
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [PASS_W-1:0] pass_count(input cmp_req_t req);
+    return PASS_W'(req.pre_scale) + PASS_W'(req.post_scale) +
+        (req.skip_stages ? PASS_W'(0) : PASS_W'(req.log_n));
+  endfunction
+
+  function automatic logic [1:0] residue3(input logic [LOG_N_W-1:0] value);
+    logic [1:0] residue;
+    residue = '0;
+    for (int i = 0; i < (1 << LOG_N_W); i++) begin
+      if (value == LOG_N_W'(i)) residue = 2'(i % 3);
+    end
+    return residue;
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] count_ones(input logic [ADDR_W-1:0] value);
+    logic [ADDR_W-1:0] count;
+    count = '0;
+    for (int i = 0; i < ADDR_W; i++) count += ADDR_W'(value[i]);
+    return count;
+  endfunction
+
+  // scatter the bits of value into the zero positions of mask, low first
+  function automatic logic [ADDR_W-1:0] deposit(input logic [ADDR_W-1:0] value,
+                                                input logic [ADDR_W-1:0] mask);
+    logic [ADDR_W-1:0] result;
+    int unsigned next;
+    result = '0;
+    next   = 0;
+    for (int i = 0; i < ADDR_W; i++) begin
+      if (!mask[i]) begin
+        result[i] = value[next];
+        next++;
+      end
+    end
+    return result;
+  endfunction
+
+  // gather the bits of value outside mask, low first
+  function automatic logic [ADDR_W-1:0] extract(input logic [ADDR_W-1:0] value,
+                                                input logic [ADDR_W-1:0] mask);
+    logic [ADDR_W-1:0] result;
+    int unsigned next;
+    result = '0;
+    next   = 0;
+    for (int i = 0; i < ADDR_W; i++) begin
+      if (!mask[i]) begin
+        result[next] = value[i];
+        next++;
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic layout_t layout_of(input cmp_req_t req, input logic [PASS_W-1:0] pass);
+    layout_t layout;
+    logic [ADDR_W-1:0] elements_mask;
+    logic [PASS_W-1:0] stage_index;
+    logic [LOG_N_W-1:0] stage;
+    logic [1:0][LOG_N_W-1:0] extra;
+    logic [1:0] extra_below;
+    logic [1:0] lane_bits;
+    logic [1:0] stage_residue;
+    logic stage_pass;
+
+    elements_mask = ~({ADDR_W{1'b1}} << req.log_n);
+    stage_index = pass - PASS_W'(req.pre_scale);
+    stage_pass = !req.skip_stages && !(req.pre_scale && pass == '0) &&
+        stage_index < PASS_W'(req.log_n);
+    stage = req.dif ? req.log_n - LOG_N_W'(1) - LOG_N_W'(stage_index) : LOG_N_W'(stage_index);
+
+    // the extra bits take the two residues mod 3 that the pair bit leaves
+    stage_residue = residue3(stage);
+    unique case (stage_residue)
+      2'd0: extra = {LOG_N_W'(2), LOG_N_W'(1)};
+      2'd1: extra = {LOG_N_W'(2), LOG_N_W'(0)};
+      default: extra = {LOG_N_W'(1), LOG_N_W'(0)};
+    endcase
+    extra_below = {extra[1] < stage, extra[0] < stage};
+
+    layout = '0;
+    layout.scale = !stage_pass;
+    layout.stage = stage;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (stage_pass) begin
+        // lane bit k sets extra bit k, and bits past LOG_LANES are zero
+        lane_bits = 2'(lane);
+        if (lane_bits[0]) layout.lane_offset[lane] |= ADDR_W'(1) << extra[0];
+        if (lane_bits[1]) layout.lane_offset[lane] |= ADDR_W'(1) << extra[1];
+        layout.twiddle_source[lane] = LANE_W'(lane_bits & extra_below);
+      end else begin
+        layout.lane_offset[lane] = ADDR_W'(lane);
+        layout.twiddle_source[lane] = LANE_W'(lane);
+      end
+      layout.lane_on[lane] = (layout.lane_offset[lane] & ~elements_mask) == '0;
+      layout.twiddle_read[lane] = layout.lane_on[lane] &&
+          (stage_pass ? layout.twiddle_source[lane] == LANE_W'(lane) : req.scale_table);
+      layout.mask |= layout.lane_offset[lane] & elements_mask;
+    end
+    if (stage_pass) layout.pair = ADDR_W'(1) << stage;
+    layout.mask |= layout.pair;
+    layout.last_group = elements_mask >> count_ones(layout.mask);
+    return layout;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // request
+  cmp_req_t req_r;
+  logic busy_r;
+  logic [PASS_W-1:0] last_pass;
+  logic accept;
+  logic done;
+
+  assign o_cmp_ready = !busy_r;
+  assign accept = i_cmp_valid && o_cmp_ready;
+  assign last_pass = pass_count(req_r) - PASS_W'(1);
+
+  always_ff @(posedge i_clk) begin
+    if (accept) req_r <= i_cmp;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) busy_r <= 1'b0;
+    else if (accept) busy_r <= pass_count(i_cmp) != '0;
+    else if (done) busy_r <= 1'b0;
+  end
+
+  // group generation
+  logic gen_active_r;
+  logic [PASS_W-1:0] gen_pass_r;
+  logic [ADDR_W-1:0] gen_group_r;
+  layout_t gen_layout_r;
+  logic [ADDR_W-1:0] gen_prev_mask_r;
+  logic gen_has_prev_r;
+  logic cand_load;
+  group_t gen_group;
+
+  always_comb begin
+    logic [ADDR_W-1:0] base;
+    logic [ADDR_W-1:0] stage_low;
+    base = deposit(gen_group_r, gen_layout_r.mask);
+    stage_low = ~({ADDR_W{1'b1}} << gen_layout_r.stage);
+    gen_group = '0;
+    gen_group.pass = gen_pass_r;
+    gen_group.has_dep = gen_has_prev_r;
+    gen_group.dep = extract(base | gen_layout_r.mask, gen_prev_mask_r);
+    gen_group.scale = gen_layout_r.scale;
+    gen_group.lane_on = gen_layout_r.lane_on;
+    gen_group.twiddle_read = gen_layout_r.twiddle_read;
+    gen_group.twiddle_source = gen_layout_r.twiddle_source;
+    for (int lane = 0; lane < LANES; lane++) begin
+      gen_group.addr_a[lane] = base | gen_layout_r.lane_offset[lane];
+      gen_group.addr_b[lane] = gen_group.addr_a[lane] | gen_layout_r.pair;
+      gen_group.twiddle_addr[lane] = gen_layout_r.scale ? gen_group.addr_a[lane] :
+          gen_layout_r.pair | (gen_group.addr_a[lane] & stage_low);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gen_active_r <= 1'b0;
+      gen_pass_r <= '0;
+      gen_group_r <= '0;
+      gen_has_prev_r <= 1'b0;
+    end else if (accept) begin
+      gen_active_r <= pass_count(i_cmp) != '0;
+      gen_pass_r <= '0;
+      gen_group_r <= '0;
+      gen_has_prev_r <= 1'b0;
+    end else if (gen_active_r && cand_load) begin
+      if (gen_group_r != gen_layout_r.last_group) begin
+        gen_group_r <= gen_group_r + ADDR_W'(1);
+      end else begin
+        gen_group_r <= '0;
+        gen_pass_r <= gen_pass_r + PASS_W'(1);
+        gen_has_prev_r <= 1'b1;
+        if (gen_pass_r == last_pass) gen_active_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      gen_layout_r <= layout_of(i_cmp, '0);
+    end else if (gen_active_r && cand_load && gen_group_r == gen_layout_r.last_group) begin
+      gen_layout_r <= layout_of(req_r, gen_pass_r + PASS_W'(1));
+      gen_prev_mask_r <= gen_layout_r.mask;
+    end
+  end
+
+  // retire pointer, one group per cycle in issue order
+  logic [PASS_W-1:0] retire_pass_r;
+  logic [ADDR_W-1:0] retire_group_r;
+  logic [ADDR_W-1:0] retire_last_r;
+  logic retire;
+
+  assign retire = |i_lane_valid;
+  assign done   = retire && retire_group_r == retire_last_r && retire_pass_r == last_pass;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      retire_pass_r  <= '0;
+      retire_group_r <= '0;
+    end else if (accept) begin
+      retire_pass_r  <= '0;
+      retire_group_r <= '0;
+    end else if (retire) begin
+      if (retire_group_r != retire_last_r) begin
+        retire_group_r <= retire_group_r + ADDR_W'(1);
+      end else begin
+        retire_group_r <= '0;
+        retire_pass_r  <= retire_pass_r + PASS_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      retire_last_r <= layout_of(i_cmp, '0).last_group;
+    end else if (retire && retire_group_r == retire_last_r) begin
+      retire_last_r <= layout_of(req_r, retire_pass_r + PASS_W'(1)).last_group;
+    end
+  end
+
+  // candidate group, issued once the groups that produce its inputs have retired
+  logic   cand_valid_r;
+  group_t cand_r;
+  logic   dep_ready;
+  logic   issue;
+
+  assign dep_ready = !cand_r.has_dep || retire_pass_r == cand_r.pass ||
+      (retire_pass_r == cand_r.pass - PASS_W'(1) && retire_group_r > cand_r.dep);
+  assign issue = cand_valid_r && dep_ready;
+  assign cand_load = !cand_valid_r || issue;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) cand_valid_r <= 1'b0;
+    else if (cand_load) cand_valid_r <= gen_active_r && !accept;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (cand_load) cand_r <= gen_group;
+  end
+
+  // scratchpad and twiddle reads
+  logic [2*LANES-1:0] crd_valid_nxt;
+  logic [LANES-1:0] twr_valid_nxt;
+  logic [LANES-1:0] lane_on_nxt;
+  issued_t issued_nxt;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      crd_valid_nxt[2*lane] = issue && cand_r.lane_on[lane];
+      crd_valid_nxt[2*lane+1] = issue && cand_r.lane_on[lane] && !cand_r.scale;
+      twr_valid_nxt[lane] = issue && cand_r.twiddle_read[lane];
+    end
+    issued_nxt.scale = cand_r.scale;
+    issued_nxt.use_const = cand_r.scale && !req_r.scale_table;
+    lane_on_nxt = issue ? cand_r.lane_on : '0;
+    issued_nxt.addr_a = cand_r.addr_a;
+    issued_nxt.addr_b = cand_r.addr_b;
+    issued_nxt.twiddle_source = cand_r.twiddle_source;
+  end
+
+  logic [SPAD_RD_LATENCY:0][LANES-1:0] lane_on_r;
+  issued_t issued_r[SPAD_RD_LATENCY+1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_crd_valid <= '0;
+      o_twr_valid <= '0;
+      lane_on_r   <= '0;
+    end else begin
+      o_crd_valid <= crd_valid_nxt;
+      o_twr_valid <= twr_valid_nxt;
+      lane_on_r   <= {lane_on_r[SPAD_RD_LATENCY-1:0], lane_on_nxt};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      o_crd_addr[2*lane]   <= cand_r.addr_a[lane];
+      o_crd_addr[2*lane+1] <= cand_r.addr_b[lane];
+    end
+    o_twr_addr <= cand_r.twiddle_addr;
+    o_twr_buf  <= cand_r.scale ? req_r.factor_buf : req_r.stage_buf;
+  end
+
+  // lane-side control waits out the read latency
+  always_ff @(posedge i_clk) begin
+    issued_r[0] <= issued_nxt;
+    for (int stage = 1; stage <= SPAD_RD_LATENCY; stage++) issued_r[stage] <= issued_r[stage-1];
+  end
+
+  // lane inputs, straight from the read data
+  issued_t lane_in;
+
+  assign lane_in = issued_r[SPAD_RD_LATENCY];
+  assign o_lane_valid = lane_on_r[SPAD_RD_LATENCY];
+  assign o_lane_mode = lane_in.scale ? LANE_SCALE : req_r.dif ? LANE_DIF : LANE_DIT;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      o_lane_a[lane] = i_crd_data[2*lane];
+      o_lane_b[lane] = lane_in.scale ? '0 : i_crd_data[2*lane+1];
+      o_lane_w[lane] = lane_in.use_const ? req_r.scale_const[FIELD_W-1:0] :
+          i_twr_data[lane_in.twiddle_source[lane]];
+      o_lane_tag[lane] = {!lane_in.scale, lane_in.addr_b[lane], lane_in.addr_a[lane]};
+    end
+  end
+
+  always_comb begin
+    o_lane_ops = '0;
+    for (int lane = 0; lane < LANES; lane++) o_lane_ops += LANE_OPS_W'(o_lane_valid[lane]);
+  end
+
+  // write back
+  logic [2*LANES-1:0] cwr_valid_nxt;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      cwr_valid_nxt[2*lane]   = i_lane_valid[lane];
+      cwr_valid_nxt[2*lane+1] = i_lane_valid[lane] && i_lane_tag[lane][LANE_TAG_W-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_cwr_valid <= '0;
+      o_cmp_done  <= 1'b0;
+    end else begin
+      o_cwr_valid <= cwr_valid_nxt;
+      o_cmp_done  <= done || (accept && pass_count(i_cmp) == '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      o_cwr_addr[2*lane]   <= i_lane_tag[lane][ADDR_W-1:0];
+      o_cwr_addr[2*lane+1] <= i_lane_tag[lane][2*ADDR_W-1:ADDR_W];
+      o_cwr_data[2*lane]   <= i_lane_a[lane];
+      o_cwr_data[2*lane+1] <= i_lane_b[lane];
+    end
+  end
+
+  assign o_cmp_buf = req_r.buf_sel;
+
+  // checks
+  function automatic logic [2:0] spad_bank(input logic [ADDR_W-1:0] addr);
+    logic [2:0] bank;
+    bank = '0;
+    for (int i = 0; i < ADDR_W; i++) bank[i%3] ^= addr[i];
+    return bank;
+  endfunction
+
+  function automatic logic [1:0] twiddle_bank(input logic [2:0] entry);
+    return {entry[2] ^ entry[1], entry[2] ^ entry[0]};
+  endfunction
+
+  logic read_banks_distinct;
+  logic twiddle_banks_distinct;
+  logic twiddle_shared;
+  logic read_in_flight;
+
+  logic [2*LANES-1:0][2:0] read_bank;
+  logic [LANES-1:0][1:0] twiddle_read_bank;
+
+  always_comb begin
+    for (int port = 0; port < 2 * LANES; port++) read_bank[port] = spad_bank(o_crd_addr[port]);
+    for (int lane = 0; lane < LANES; lane++) begin
+      twiddle_read_bank[lane] = twiddle_bank(o_twr_addr[lane][2:0]);
+    end
+  end
+
+  always_comb begin
+    read_banks_distinct = 1'b1;
+    for (int first = 0; first < 2 * LANES; first++) begin
+      for (int second = first + 1; second < 2 * LANES; second++) begin
+        if (o_crd_valid[first] && o_crd_valid[second] && read_bank[first] == read_bank[second])
+        begin
+          read_banks_distinct = 1'b0;
+        end
+      end
+    end
+    twiddle_banks_distinct = 1'b1;
+    twiddle_shared = 1'b1;
+    for (int first = 0; first < LANES; first++) begin
+      for (int second = first + 1; second < LANES; second++) begin
+        if (o_twr_valid[first] && o_twr_valid[second] &&
+            twiddle_read_bank[first] == twiddle_read_bank[second]) begin
+          twiddle_banks_distinct = 1'b0;
+        end
+        if (lane_on_r[0][first] && lane_on_r[0][second] && !issued_r[0].use_const &&
+            o_twr_addr[first] != o_twr_addr[second] &&
+            twiddle_read_bank[first] == twiddle_read_bank[second]) begin
+          twiddle_banks_distinct = 1'b0;
+        end
+      end
+      // a lane that reads no twiddle takes one read at its own entry
+      if (lane_on_r[0][first] && !issued_r[0].use_const &&
+          (!o_twr_valid[issued_r[0].twiddle_source[first]] ||
+           o_twr_addr[issued_r[0].twiddle_source[first]] != o_twr_addr[first])) begin
+        twiddle_shared = 1'b0;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // elements read and not yet written back
+  logic [ELEMENTS-1:0] in_flight_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || accept) begin
+      in_flight_r <= '0;
+    end else begin
+      for (int port = 0; port < 2 * LANES; port++) begin
+        if (o_cwr_valid[port]) in_flight_r[o_cwr_addr[port]] <= 1'b0;
+      end
+      for (int port = 0; port < 2 * LANES; port++) begin
+        if (o_crd_valid[port]) in_flight_r[o_crd_addr[port]] <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    read_in_flight = 1'b0;
+    for (int port = 0; port < 2 * LANES; port++) begin
+      if (o_crd_valid[port] && in_flight_r[o_crd_addr[port]]) read_in_flight = 1'b1;
+    end
+  end
+`else
+  assign read_in_flight = 1'b0;
+`endif
+
+  // properties
+  a_read_banks_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_banks_distinct);
+  a_twiddle_banks_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) twiddle_banks_distinct);
+  a_twiddle_shared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) twiddle_shared);
+  a_no_read_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !read_in_flight);
+  a_lanes_retire_together :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) retire |-> i_lane_valid[0]);
+  a_no_retire_when_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) retire |-> busy_r);
+
+endmodule
