@@ -15,6 +15,9 @@ module bnt_dma_tb;
   localparam int unsigned WATCHDOG_CYCLES = 200000;
   localparam int unsigned FAST_LATENCY = 150;
   localparam int unsigned FAST_SLACK = 40;
+  // bursts that may still be accepted after the edge that delivers the error response
+  localparam int unsigned READ_STOP_BURSTS = 3;
+  localparam int unsigned WRITE_STOP_BURSTS = 2;
   localparam logic [255:0] FIELD_MASK = field_mask(FIELD_W);
 
   typedef struct {
@@ -23,7 +26,7 @@ module bnt_dma_tb;
     int unsigned           len;
     int unsigned           beat;
     longint unsigned       ready;
-    logic [1:0]            resp;
+    logic                  failed;
   } rburst_t;
 
   typedef struct {
@@ -146,7 +149,13 @@ module bnt_dma_tb;
   window_t read_windows[$];
   window_t write_windows[$];
   logic [AXI_ADDR_W-1:0] read_error_log[$];
+  longint unsigned read_error_cycle[$];
   logic [AXI_ADDR_W-1:0] write_error_log[$];
+  longint unsigned write_error_cycle[$];
+  logic [AXI_ADDR_W-1:0] ar_log_addr[$];
+  longint unsigned ar_log_cycle[$];
+  logic [AXI_ADDR_W-1:0] aw_log_addr[$];
+  longint unsigned aw_log_cycle[$];
   logic [31:0] rid_busy;
   int unsigned ar_ready_pct;
   int unsigned r_idle_pct;
@@ -170,6 +179,7 @@ module bnt_dma_tb;
   bit target_busy[TARGETS];
   logic [AXI_ADDR_W-1:0] next_region;
   int unsigned loads_done;
+  int unsigned stores_done;
   int unsigned loads_checked_data;
   int unsigned loads_nc;
   int unsigned loads_err;
@@ -320,6 +330,11 @@ module bnt_dma_tb;
     return AXI_RESP_OKAY;
   endfunction
 
+  // half of the faults sit in the first eighth of a vector, so that later bursts are still due
+  function automatic int unsigned error_start(input int unsigned n);
+    return chance(50) ? $urandom_range((n - 1) / 8) : $urandom_range(n - 1);
+  endfunction
+
   function automatic logic [1:0] random_err();
     return chance(50) ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
   endfunction
@@ -371,7 +386,9 @@ module bnt_dma_tb;
         b.len   = arlen + 1;
         b.beat  = 0;
         b.ready = cycle + $urandom_range(r_latency_max, r_latency_min);
-        b.resp  = window_resp(read_windows, araddr, arlen + 1);
+        b.failed = 1'b0;
+        ar_log_addr.push_back(araddr);
+        ar_log_cycle.push_back(cycle);
         rbursts.push_back(b);
         rid_busy[arid] = 1'b1;
         if (rbursts.size() > max_read_outstanding) max_read_outstanding = rbursts.size();
@@ -400,14 +417,18 @@ module bnt_dma_tb;
         end
         if (eligible.size() != 0 && !chance(r_idle_pct)) begin
           int unsigned k;
+          logic [1:0] resp;
           k = eligible[$urandom_range(eligible.size()-1)];
           rvalid <= 1'b1;
           rid    <= rbursts[k].id;
           rdata  <= mem_line(rbursts[k].addr + 64 * rbursts[k].beat);
-          rresp  <= rbursts[k].resp;
           rlast  <= (rbursts[k].beat == rbursts[k].len - 1);
-          if (rbursts[k].beat == 0 && rbursts[k].resp != AXI_RESP_OKAY) begin
+          resp = window_resp(read_windows, rbursts[k].addr + 64 * rbursts[k].beat, 1);
+          rresp <= resp;
+          if (resp != AXI_RESP_OKAY && !rbursts[k].failed) begin
+            rbursts[k].failed = 1'b1;
             read_error_log.push_back(rbursts[k].addr);
+            read_error_cycle.push_back(cycle);
           end
         end
       end
@@ -437,6 +458,8 @@ module bnt_dma_tb;
         a.addr = awaddr;
         a.len  = awlen + 1;
         aws.push_back(a);
+        aw_log_addr.push_back(awaddr);
+        aw_log_cycle.push_back(cycle);
       end
       if (wvalid && wready) begin
         wbeat_t w;
@@ -495,7 +518,10 @@ module bnt_dma_tb;
           bvalid <= 1'b1;
           bid    <= bresps[k].id;
           bresp  <= bresps[k].resp;
-          if (bresps[k].resp != AXI_RESP_OKAY) write_error_log.push_back(bresps[k].addr);
+          if (bresps[k].resp != AXI_RESP_OKAY) begin
+            write_error_log.push_back(bresps[k].addr);
+            write_error_cycle.push_back(cycle);
+          end
           bresps.delete(k);
         end
       end
@@ -557,6 +583,8 @@ module bnt_dma_tb;
     int unsigned n;
     logic [AXI_ADDR_W-1:0] expected_addr;
     logic [AXI_ADDR_W-1:0] end_addr;
+    longint unsigned error_cycle;
+    int unsigned late;
     n = 1 << x.log_n;
     end_addr = x.base + 32 * n;
     if (ld_done.slot != x.slot) error("load done slot");
@@ -568,12 +596,20 @@ module bnt_dma_tb;
     if (x.code == ST_AXI_ERROR) begin
       loads_err++;
       expected_addr = '1;
+      error_cycle   = 0;
       foreach (read_error_log[k]) begin
         if (read_error_log[k] >= x.base && read_error_log[k] < end_addr) begin
           expected_addr = read_error_log[k];
+          error_cycle   = read_error_cycle[k];
           break;
         end
       end
+      late = 0;
+      foreach (ar_log_addr[k]) begin
+        if (ar_log_addr[k] >= x.base && ar_log_addr[k] < end_addr && ar_log_cycle[k] > error_cycle + 1)
+          late++;
+      end
+      if (late > READ_STOP_BURSTS) error($sformatf("%0d read bursts after the error", late));
       if (ld_done.status.err_addr != expected_addr) begin
         error($sformatf("load error address %h, expected %h", ld_done.status.err_addr, expected_addr
               ));
@@ -663,11 +699,12 @@ module bnt_dma_tb;
       if (allow_faults && chance(15)) begin
         window_t w;
         int unsigned first;
-        first  = $urandom_range(n - 1);
+        first  = error_start(n);
         w.lo   = x.base + 32 * first;
         w.hi   = w.lo + 32 * $urandom_range(n - 1 - first);
         w.resp = random_err();
         read_windows.push_back(w);
+        if (chance(50)) set_slot(x.base, MODULUS);
         x.code  = ST_AXI_ERROR;
         x.index = 0;
         x.resp  = w.resp;
@@ -709,17 +746,17 @@ module bnt_dma_tb;
       logic [1:0] resp;
       bit fail;
       longint unsigned start;
-      log_n = random_log_n();
+      fail = allow_faults && chance(15);
+      log_n = (fail && chance(50)) ? LOG_ONCHIP : random_log_n();
       n = 1 << log_n;
       base = alloc(32 * n);
       slot = 2'($urandom());
       for (int i = 0; i < n; i += 2) mem[(base+32*i)>>6] = random_line();
-      fail = allow_faults && chance(15);
       resp = AXI_RESP_OKAY;
       if (fail) begin
         window_t w;
         int unsigned first;
-        first  = $urandom_range(n - 1);
+        first  = error_start(n);
         w.lo   = base + 32 * first;
         w.hi   = w.lo + 32 * $urandom_range(n - 1 - first);
         w.resp = random_err();
@@ -745,16 +782,27 @@ module bnt_dma_tb;
         error($sformatf("%0d read-done pulses for one store", read_done_pulses - pulses));
       end
       if (st_done.slot != slot) error("store done slot");
+      stores_done++;
       if (fail) begin
         logic [AXI_ADDR_W-1:0] expected_addr;
+        longint unsigned error_cycle;
+        int unsigned late;
         stores_err++;
         expected_addr = '1;
+        error_cycle   = 0;
         foreach (write_error_log[j]) begin
           if (write_error_log[j] >= base && write_error_log[j] < base + 32 * n) begin
             expected_addr = write_error_log[j];
+            error_cycle   = write_error_cycle[j];
             break;
           end
         end
+        late = 0;
+        foreach (aw_log_addr[j]) begin
+          if (aw_log_addr[j] >= base && aw_log_addr[j] < base + 32 * n && aw_log_cycle[j] > error_cycle + 1)
+            late++;
+        end
+        if (late > WRITE_STOP_BURSTS) error($sformatf("%0d write bursts after the error", late));
         if (st_done.status.code != ST_AXI_ERROR || !st_done.status.axi_write ||
             st_done.status.axi_resp != resp || st_done.status.err_addr != expected_addr) begin
           error($sformatf(
@@ -863,6 +911,8 @@ module bnt_dma_tb;
     cycle = 0;
     last_progress = 0;
     errors = 0;
+    loads_done = 0;
+    stores_done = 0;
     next_region = 64'h0000_1234_0000_0000;
     ld_valid = 1'b0;
     ld = '0;
@@ -894,7 +944,7 @@ module bnt_dma_tb;
     join
     $display(
         "random phase: %0d loads (%0d non-canonical, %0d read errors), %0d stores (%0d write errors)",
-        loads_done, loads_nc, loads_err, STORES, stores_err);
+        loads_done, loads_nc, loads_err, stores_done, stores_err);
     $display(
         "  %0d fetches (%0d errors), %0d status writes (%0d errors), %0d read bursts at most outstanding",
         FETCHES, fetch_errs, STATUS_WRITES, status_errs, max_read_outstanding);
@@ -967,8 +1017,8 @@ module bnt_dma_tb;
     if (loads_checked_data == 0 || loads_nc == 0 || loads_err == 0 || stores_err == 0) begin
       error("a load or store outcome was never exercised");
     end
-    if (errors != 0) $error("scoreboard: %0d errors", errors);
-    else $display("scoreboard: no errors");
+    if (errors != 0) $error("dma test failed, %0d errors", errors);
+    else $display("dma test passed, %0d loads, %0d stores", loads_done, stores_done);
     $finish;
   end
 
