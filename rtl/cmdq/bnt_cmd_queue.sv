@@ -175,7 +175,7 @@ module bnt_cmd_queue
 
   always_comb begin
     hold_nxt = hold_r;
-    unique case (hold_r)
+    case (hold_r)
       HOLD_EMPTY: if (fetch_go) hold_nxt = HOLD_FETCH;
       HOLD_FETCH: if (i_desc_valid && i_desc_last) hold_nxt = desc_fail ? HOLD_EMPTY : HOLD_BEATS;
       HOLD_BEATS: hold_nxt = HOLD_CHECK;
@@ -231,7 +231,10 @@ module bnt_cmd_queue
           (desc_r.log_n > LOG_N_W'(LOG_ONCHIP) &&
            (desc_r.src[TILE_ALIGN_W-1:0] != 0 || desc_r.dst[TILE_ALIGN_W-1:0] != 0 ||
             (desc_r.opcode == OP_POINTWISE && desc_r.src2[TILE_ALIGN_W-1:0] != 0)));
+      // the upper half of a narrow modulus is zero, which makes this compare constant
+      /* verilator lint_off UNSIGNED */
       gen_hi_lt_r <= desc_r.coset_gen[SLOT_W-1:HALF_W] < FIELD_MODULUS[SLOT_W-1:HALF_W];
+      /* verilator lint_on UNSIGNED */
       gen_hi_eq_r <= desc_r.coset_gen[SLOT_W-1:HALF_W] == FIELD_MODULUS[SLOT_W-1:HALF_W];
       gen_lo_lt_r <= desc_r.coset_gen[HALF_W-1:0] < FIELD_MODULUS[HALF_W-1:0];
       src_end_r <= END_W'(desc_r.src) + vec_len;
@@ -242,7 +245,7 @@ module bnt_cmd_queue
 
   // a job waits on every earlier job in flight whose destination its sources or destination touch
   always_comb begin
-    for (int slot = 0; slot < JOB_SLOTS; slot++) begin
+    for (int unsigned slot = 0; slot < JOB_SLOTS; slot++) begin
       wait_load[slot]  = 1'b0;
       wait_store[slot] = 1'b0;
       if (entry_state_r[slot] != ENTRY_FREE && entry_r[slot].has_writes &&

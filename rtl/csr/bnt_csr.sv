@@ -56,31 +56,30 @@ module bnt_csr
   localparam int unsigned IRQ_QUEUE_ERROR = 2;
   localparam int unsigned RING_BASE_LSB = 7;
 
-  typedef enum logic [9:0] {
-    REG_ID               = 10'h000,
-    REG_CAPS             = 10'h001,
-    REG_FIELD            = 10'h002,
-    REG_CTRL             = 10'h004,
-    REG_STATUS           = 10'h005,
-    REG_RING_BASE_LO     = 10'h008,
-    REG_RING_BASE_HI     = 10'h009,
-    REG_RING_SIZE        = 10'h00A,
-    REG_RING_HEAD        = 10'h00B,
-    REG_RING_TAIL        = 10'h00C,
-    REG_IRQ_STATUS       = 10'h010,
-    REG_IRQ_ENABLE       = 10'h011,
-    REG_LAST_STATUS      = 10'h012,
-    REG_LAST_INDEX       = 10'h013,
-    REG_QERR_INFO        = 10'h014,
-    REG_QERR_ADDR_LO     = 10'h015,
-    REG_QERR_ADDR_HI     = 10'h016,
-    REG_PERF_CYCLES_LO   = 10'h018,
-    REG_PERF_CYCLES_HI   = 10'h019,
-    REG_PERF_LANE_OPS_LO = 10'h01A,
-    REG_PERF_LANE_OPS_HI = 10'h01B,
-    REG_PERF_JOBS        = 10'h01C,
-    REG_PERF_CTRL        = 10'h01D
-  } reg_e;
+  // register offsets
+  localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] REG_CAPS = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] REG_FIELD = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] REG_CTRL = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] REG_STATUS = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] REG_RING_BASE_LO = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] REG_RING_BASE_HI = 12'h024;
+  localparam logic [APB_ADDR_W-1:0] REG_RING_SIZE = 12'h028;
+  localparam logic [APB_ADDR_W-1:0] REG_RING_HEAD = 12'h02C;
+  localparam logic [APB_ADDR_W-1:0] REG_RING_TAIL = 12'h030;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 12'h040;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h044;
+  localparam logic [APB_ADDR_W-1:0] REG_LAST_STATUS = 12'h048;
+  localparam logic [APB_ADDR_W-1:0] REG_LAST_INDEX = 12'h04C;
+  localparam logic [APB_ADDR_W-1:0] REG_QERR_INFO = 12'h050;
+  localparam logic [APB_ADDR_W-1:0] REG_QERR_ADDR_LO = 12'h054;
+  localparam logic [APB_ADDR_W-1:0] REG_QERR_ADDR_HI = 12'h058;
+  localparam logic [APB_ADDR_W-1:0] REG_PERF_CYCLES_LO = 12'h060;
+  localparam logic [APB_ADDR_W-1:0] REG_PERF_CYCLES_HI = 12'h064;
+  localparam logic [APB_ADDR_W-1:0] REG_PERF_LANE_OPS_LO = 12'h068;
+  localparam logic [APB_ADDR_W-1:0] REG_PERF_LANE_OPS_HI = 12'h06C;
+  localparam logic [APB_ADDR_W-1:0] REG_PERF_JOBS = 12'h070;
+  localparam logic [APB_ADDR_W-1:0] REG_PERF_CTRL = 12'h074;
 
   localparam logic [7:0] CAPS_LANES = 8'(LANES);
   localparam logic [7:0] CAPS_LOG_ONCHIP = 8'(LOG_ONCHIP);
@@ -118,7 +117,7 @@ module bnt_csr
   logic                  access;
   logic                  write;
   logic                  mapped;
-  logic [           9:0] word;
+  logic [APB_ADDR_W-1:0] word;
   logic [APB_DATA_W-1:0] read_data;
   logic                  ring_cfg_ok;
   logic                  write_ctrl;
@@ -129,12 +128,12 @@ module bnt_csr
   // apb decode
   assign access = i_psel && i_penable;
   assign write  = access && i_pwrite && mapped;
-  assign word   = i_paddr[APB_ADDR_W-1:2];
+  assign word   = {i_paddr[APB_ADDR_W-1:2], 2'b00};
 
   always_comb begin
     mapped = 1'b1;
     read_data = '0;
-    unique case (word)
+    case (word)
       REG_ID: read_data = BLOCK_ID;
       REG_CAPS: read_data = {8'd0, CAPS_MAX_LOG_N, CAPS_LOG_ONCHIP, CAPS_LANES};
       REG_FIELD: read_data = {16'd0, FIELD_WIDTH};

@@ -159,7 +159,7 @@ module bnt_seq
 
   // job acceptance
   assign o_job_ready = !claim_valid_r && !abort_r && !active_r[i_job.slot] &&
-      ORDER_W'(wr_ptr_r - st_ptr_r) < ORDER_W'(JOB_SLOTS);
+      wr_ptr_r - st_ptr_r < ORDER_W'(JOB_SLOTS);
   assign accept = i_job_valid && o_job_ready;
 
   // twiddle buffer claims, strictly in job order and all at once
@@ -220,7 +220,7 @@ module bnt_seq
 
   // abort waits for every phase in progress, then ends the remaining jobs
   always_comb begin
-    for (int slot = 0; slot < JOB_SLOTS; slot++) begin
+    for (int unsigned slot = 0; slot < JOB_SLOTS; slot++) begin
       tw_pending[slot] = active_r[slot] && claimed_r[slot] && !tw_done_r[slot];
       ld_pending[slot] = ld_left_r[slot] != 0;
       st_pending[slot] = active_r[slot] && st_issued_r[slot] && !writes_done_r[slot];
@@ -235,8 +235,8 @@ module bnt_seq
   always_comb begin
     report = 1'b0;
     report_slot = '0;
-    for (int slot = JOB_SLOTS - 1; slot >= 0; slot--) begin
-      if (finish_r[slot]) begin
+    for (int unsigned slot = 0; slot < JOB_SLOTS; slot++) begin
+      if (finish_r[slot] && !report) begin
         report = 1'b1;
         report_slot = JOB_ID_W'(slot);
       end
@@ -278,7 +278,7 @@ module bnt_seq
         bad_root_r[i_tw_done_slot] <= i_tw_done_bad_root;
       end
       if (ld_fire && !ld_second_r) ld_issued_r[ld_req_r.slot] <= 1'b1;
-      for (int slot = 0; slot < JOB_SLOTS; slot++) begin
+      for (int unsigned slot = 0; slot < JOB_SLOTS; slot++) begin
         ld_left_r[slot] <= ld_left_r[slot] + 2'(ld_fire && ld_req_r.slot == JOB_ID_W'(slot)) -
             2'(i_ld_done_valid && i_ld_done.slot == JOB_ID_W'(slot));
       end
@@ -320,7 +320,7 @@ module bnt_seq
     if (error_finish) result_r[cmp_slot] <= error_status;
     if (i_st_done_valid) result_r[done_slot] <= i_st_done.status;
     if (flush) begin
-      for (int slot = 0; slot < JOB_SLOTS; slot++) begin
+      for (int unsigned slot = 0; slot < JOB_SLOTS; slot++) begin
         if (active_r[slot] && !finish_r[slot]) begin
           result_r[slot] <= '0;
           result_r[slot].code <= ST_ABORTED;
@@ -336,7 +336,7 @@ module bnt_seq
       wait_load_r  <= '0;
       wait_store_r <= '0;
     end else if (accept) begin
-      for (int slot = 0; slot < JOB_SLOTS; slot++) begin
+      for (int unsigned slot = 0; slot < JOB_SLOTS; slot++) begin
         wait_load_r[slot][i_job.slot]  <= 1'b0;
         wait_store_r[slot][i_job.slot] <= 1'b0;
       end
@@ -385,7 +385,7 @@ module bnt_seq
         if (claim_coset_job) tw_busy_r <= '1;
         else tw_busy_r[tw_first_free] <= 1'b1;
       end
-      for (int buffer = 0; buffer < BUFS; buffer++) begin
+      for (int unsigned buffer = 0; buffer < BUFS; buffer++) begin
         if (tw_busy_r[buffer] && ((i_cmp_done && tw_owner_r[buffer] == cmp_slot_r) ||
                                   (error_finish && tw_owner_r[buffer] == cmp_slot))) begin
           tw_busy_r[buffer] <= 1'b0;
@@ -407,7 +407,7 @@ module bnt_seq
     end
     if (claim_go) begin
       if (claim_coset_job) begin
-        tw_owner_r <= {BUFS{claim_slot_r}};
+        for (int unsigned buffer = 0; buffer < BUFS; buffer++) tw_owner_r[buffer] <= claim_slot_r;
       end else begin
         tw_owner_r[tw_first_free] <= claim_slot_r;
       end
@@ -576,6 +576,14 @@ module bnt_seq
   assign o_st = st_req_r;
 
   // assertions
+  if (!(LANES inside {1, 2, 4}) || LOG_ONCHIP < 4 || LOG_ONCHIP > 12) begin : g_bad_params
+    $error("bnt_seq: LANES must be 1, 2 or 4 and LOG_ONCHIP 4 to 12");
+  end
+
+  a_resident_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      accept |-> i_job.desc.log_n <= LOG_N_W'(LOG_ONCHIP));
+
   a_slot_free_on_accept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> !active_r[i_job.slot]);
 
@@ -598,8 +606,8 @@ module bnt_seq
 
   a_pointer_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ORDER_W'(wr_ptr_r - ld_ptr_r) <= ORDER_W'(wr_ptr_r - st_ptr_r) &&
-      ORDER_W'(ld_ptr_r - cmp_ptr_r) <= ORDER_W'(ld_ptr_r - st_ptr_r));
+      wr_ptr_r - ld_ptr_r <= wr_ptr_r - st_ptr_r &&
+      ld_ptr_r - cmp_ptr_r <= ld_ptr_r - st_ptr_r);
 
   a_tw_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1,0 +1,9 @@
+bnt_pkg.sv
+-F mont_mul.f
+-F datapath.f
+-F dma.f
+-F twiddle.f
+csr/bnt_csr.sv
+cmdq/bnt_cmd_queue.sv
+seq/bnt_seq.sv
+bnt_top.sv
