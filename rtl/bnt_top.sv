@@ -299,14 +299,14 @@ module bnt_top
       .o_axi_arlen(o_axi_arlen),
       .o_axi_arsize(o_axi_arsize),
       .o_axi_arburst(o_axi_arburst),
-      .o_axi_arvalid(o_axi_arvalid),
+      .o_axi_arvalid(axi_arvalid),
       .i_axi_arready(i_axi_arready),
       .i_axi_rid(i_axi_rid),
       .i_axi_rdata(i_axi_rdata),
       .i_axi_rresp(i_axi_rresp),
       .i_axi_rlast(i_axi_rlast),
       .i_axi_rvalid(i_axi_rvalid),
-      .o_axi_rready(o_axi_rready),
+      .o_axi_rready(axi_rready),
       .i_dfetch_valid(dfetch_valid),
       .i_dfetch_addr(dfetch_addr),
       .o_dfetch_ready(dfetch_ready),
@@ -340,17 +340,17 @@ module bnt_top
       .o_axi_awlen(o_axi_awlen),
       .o_axi_awsize(o_axi_awsize),
       .o_axi_awburst(o_axi_awburst),
-      .o_axi_awvalid(o_axi_awvalid),
+      .o_axi_awvalid(axi_awvalid),
       .i_axi_awready(i_axi_awready),
       .o_axi_wdata(o_axi_wdata),
       .o_axi_wstrb(o_axi_wstrb),
       .o_axi_wlast(o_axi_wlast),
-      .o_axi_wvalid(o_axi_wvalid),
+      .o_axi_wvalid(axi_wvalid),
       .i_axi_wready(i_axi_wready),
       .i_axi_bid(i_axi_bid),
       .i_axi_bresp(i_axi_bresp),
       .i_axi_bvalid(i_axi_bvalid),
-      .o_axi_bready(o_axi_bready),
+      .o_axi_bready(axi_bready),
       .i_st_valid(st_valid),
       .i_st(st),
       .o_st_ready(st_ready),
@@ -472,5 +472,12 @@ module bnt_top
       .i_dwr_addr(tw_wr_addr),
       .i_dwr_data(tw_wr_data)
   );
+
+  // registers start from unknown values, so reset gates the handshakes directly
+  assign o_axi_awvalid = axi_awvalid && i_rst_n;
+  assign o_axi_wvalid  = axi_wvalid && i_rst_n;
+  assign o_axi_bready  = axi_bready && i_rst_n;
+  assign o_axi_arvalid = axi_arvalid && i_rst_n;
+  assign o_axi_rready  = axi_rready && i_rst_n;
 
 endmodule

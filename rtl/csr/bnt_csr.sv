@@ -282,7 +282,7 @@ module bnt_csr
   assign o_ring_size = ring_size_r;
   assign o_ring_head = ring_head_r;
   assign o_ring_reset = ring_reset_r;
-  assign o_irq = irq_r;
+  assign o_irq = irq_r && i_rst_n;
 
   // assertions
   a_abort_clears_enable :
