@@ -49,8 +49,6 @@ module bnt_twiddle_tb;
   int unsigned done_count;
   int unsigned passed;
   int unsigned failed;
-  bit reader_run;
-  bit reader_buf;
 
   // read checks, two cycles deep
   typedef struct {
@@ -136,7 +134,7 @@ module bnt_twiddle_tb;
       dwr_buf   <= buffer;
       for (int port = 0; port < 2; port++) begin
         for (int bit_index = 0; bit_index < FIELD_W; bit_index += 32) begin
-          word[bit_index+:32] = $urandom();
+          word = (word << 32) | FIELD_W'($urandom());
         end
         dwr_addr[port] <= LOG_ONCHIP'(entry + port);
         dwr_data[port] <= word;
@@ -167,18 +165,16 @@ module bnt_twiddle_tb;
     repeat (TW_RD_LATENCY + 1) @(posedge clk);
   endtask
 
-  // reads of the other buffer while a table is built
-  always @(posedge clk) begin
-    if (reader_run) begin
-      int unsigned base;
-      base = $urandom_range(0, ENTRIES / LANES - 1) * LANES;
-      rd_buf <= reader_buf;
-      for (int lane = 0; lane < LANES; lane++) begin
-        rd_valid[lane] <= $urandom_range(0, 1);
-        rd_addr[lane]  <= LOG_ONCHIP'(base + lane);
-      end
+  // random reads of the other buffer while a table is built
+  task automatic read_other(input bit buffer);
+    int unsigned base;
+    base = $urandom_range(0, ENTRIES / LANES - 1) * LANES;
+    rd_buf <= buffer;
+    for (int lane = 0; lane < LANES; lane++) begin
+      rd_valid[lane] <= 1'($urandom_range(0, 1));
+      rd_addr[lane]  <= LOG_ONCHIP'(base + lane);
     end
-  end
+  endtask
 
   task automatic run_case(input int unsigned index);
     logic [31:0] control;
@@ -193,10 +189,11 @@ module bnt_twiddle_tb;
     int unsigned done_before;
     longint unsigned start_cycle;
     longint unsigned build_cycles;
+    bit read_during_build;
     bit ok;
 
     control = control_mem[index];
-    log_n = control[6:2];
+    log_n = 32'(control[6:2]);
     stage_buf = control[7];
     factor_en = control[8];
     factor_buf = control[9];
@@ -232,11 +229,12 @@ module bnt_twiddle_tb;
     done_before = done_count;
     req_valid <= 1'b0;
     req <= '0;
-    reader_buf = !stage_buf;
-    reader_run = !(factor_en && factor_buf != stage_buf);
+    read_during_build = !(factor_en && factor_buf != stage_buf);
 
-    while (!done_valid && cycle - start_cycle < BUILD_LIMIT) @(posedge clk);
-    reader_run   = 1'b0;
+    while (!done_valid && cycle - start_cycle < 64'(BUILD_LIMIT)) begin
+      if (read_during_build) read_other(!stage_buf);
+      @(posedge clk);
+    end
     build_cycles = cycle - start_cycle;
     if (!done_valid) begin
       $display("twiddle: case %0d: no done within %0d cycles", index, BUILD_LIMIT);
@@ -304,8 +302,6 @@ module bnt_twiddle_tb;
     done_count = 0;
     passed = 0;
     failed = 0;
-    reader_run = 1'b0;
-    reader_buf = 1'b0;
     read_stage1 = '{valid: '0, buf_sel: 1'b0, addr: '0};
     read_stage2 = '{valid: '0, buf_sel: 1'b0, addr: '0};
     for (int buffer = 0; buffer < 2; buffer++) begin

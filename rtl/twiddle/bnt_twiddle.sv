@@ -50,7 +50,7 @@ module bnt_twiddle
   function automatic logic [ENTRY_W-1:0] reverse(input logic [ENTRY_W-1:0] index,
                                                  input logic [ROUND_W-1:0] bits);
     logic [ENTRY_W-1:0] r;
-    for (int i = 0; i < ENTRY_W; i++) r[i] = index[ENTRY_W-1-i];
+    for (int unsigned i = 0; i < ENTRY_W; i++) r[i] = index[ENTRY_W-1-i];
     return r >> (ROUND_W'(ENTRY_W) - bits);
   endfunction
 
@@ -147,7 +147,7 @@ module bnt_twiddle
   assign accept = i_req_valid && o_req_ready;
   assign issue_ready = since_issue_r == GAP_W'(TW_DEP_GAP);
   assign round_ready = since_round_r == GAP_W'(TW_DEP_GAP);
-  assign top_bit = ENTRY_W'(1) << top_r;
+  assign top_bit = ENTRY_W'(1'b1) << top_r;
   assign range_bad = above_r || hi_gt_r || (hi_eq_r && lo_ge_r);
 
   // table entry of a ladder index
@@ -193,7 +193,7 @@ module bnt_twiddle
     };
     if (factor_phase_r) issue_tag.buf_sel = req_r.factor_buf;
 
-    unique case (state_r)
+    case (state_r)
       TW_IDLE: begin
         if (accept) begin
           bad_nxt   = 1'b0;
@@ -219,11 +219,11 @@ module bnt_twiddle
         factor_phase_nxt = 1'b0;
         rounds_nxt = top_r;
         round_nxt = '0;
-        round_bit_nxt = ENTRY_W'(1);
+        round_bit_nxt = ENTRY_W'(1'b1);
         k_nxt = '0;
         init_pending_nxt = 1'b1;
         round_open_nxt = 1'b0;
-        if (range_bad || (req_r.log_n <= LOG_N_W'(1) && !is_minus_one_r)) begin
+        if (range_bad || (req_r.log_n <= LOG_N_W'(1'b1) && !is_minus_one_r)) begin
           bad_nxt   = 1'b1;
           state_nxt = TW_DONE;
         end else if (squares_r != '0) begin
@@ -243,7 +243,7 @@ module bnt_twiddle
           issue_tag.write = 1'b0;
           issue_tag.capture = 1'b1;
           squares_nxt = squares_r - 1'b1;
-          if (squares_r == LOG_N_W'(1)) state_nxt = TW_LADDER;
+          if (squares_r == LOG_N_W'(1'b1)) state_nxt = TW_LADDER;
         end
       end
 
@@ -296,7 +296,7 @@ module bnt_twiddle
       // The smaller stage tables take every 2^(top-s)-th entry of the top one, through the
       // multiplier by one so that every write comes from one port.
       TW_STAGE_DRAIN: begin
-        copy_dst_nxt = ENTRY_W'(1);
+        copy_dst_nxt = ENTRY_W'(1'b1);
         copy_src_nxt = top_bit;
         copy_stride_nxt = top_bit;
         if (issue_ready) begin
@@ -348,7 +348,7 @@ module bnt_twiddle
       rounds_nxt = (req_r.log_n > LOG_N_W'(LOG_ONCHIP)) ? ROUND_W'(LOG_ONCHIP) :
           ROUND_W'(req_r.log_n);
       round_nxt = '0;
-      round_bit_nxt = ENTRY_W'(1);
+      round_bit_nxt = ENTRY_W'(1'b1);
       k_nxt = '0;
       init_pending_nxt = 1'b1;
       round_open_nxt = 1'b0;
@@ -397,7 +397,7 @@ module bnt_twiddle
   end
 
   always_ff @(posedge i_clk) begin
-    above_r <= |(req_r.root >> FIELD_W);
+    above_r <= |(req_r.root & ~field_mask(FIELD_W));
     hi_gt_r <= req_r.root[FIELD_W-1:HALF_W] > P[FIELD_W-1:HALF_W];
     hi_eq_r <= req_r.root[FIELD_W-1:HALF_W] == P[FIELD_W-1:HALF_W];
     lo_ge_r <= req_r.root[HALF_W-1:0] >= P[HALF_W-1:0];
@@ -433,7 +433,7 @@ module bnt_twiddle
       OPA_TABLE: operand_a = table_data;
       OPA_ONE:   operand_a = MONT_ONE;
       OPA_START: operand_a = req_r.factor_start[FIELD_W-1:0];
-      default:   operand_a = power_r;
+      OPA_POWER: operand_a = power_r;
     endcase
     operand_b = (p2_opb_r == OPB_ONE) ? MONT_ONE : power_r;
   end

@@ -1,6 +1,4 @@
-module bnt_twiddle_ram
-  import bnt_pkg::*;
-#(
+module bnt_twiddle_ram #(
     parameter int unsigned LANES = 4,
     parameter int unsigned LOG_ONCHIP = 12,
     parameter int unsigned FIELD_W = 256
@@ -37,12 +35,9 @@ module bnt_twiddle_ram
   localparam int unsigned ROW_W = LOG_ONCHIP - BANK_W;
   localparam int unsigned DEPTH = 1 << ROW_W;
 
-  function automatic logic [BANK_W-1:0] bank_of(input logic [LOG_ONCHIP-1:0] entry);
-    return {entry[2] ^ entry[1], entry[2] ^ entry[0]};
-  endfunction
-
-  function automatic logic [ROW_W-1:0] row_of(input logic [LOG_ONCHIP-1:0] entry);
-    return entry[LOG_ONCHIP-1:BANK_W];
+  // bank from the low three entry bits, row from the rest
+  function automatic logic [BANK_W-1:0] bank_of(input logic [2:0] low);
+    return {low[2] ^ low[1], low[2] ^ low[0]};
   endfunction
 
   logic [BUFFERS-1:0][BANKS-1:0] bank_we;
@@ -64,10 +59,10 @@ module bnt_twiddle_ram
   logic [FIELD_W-1:0] brd_data_nxt;
 
   always_comb begin
-    for (int lane = 0; lane < LANES; lane++) rd_bank[lane] = bank_of(i_rd_addr[lane]);
-    for (int port = 0; port < 2; port++) dwr_bank[port] = bank_of(i_dwr_addr[port]);
-    brd_bank = bank_of(i_brd_addr);
-    bwr_bank = bank_of(i_bwr_addr);
+    for (int unsigned lane = 0; lane < LANES; lane++) rd_bank[lane] = bank_of(i_rd_addr[lane][2:0]);
+    for (int unsigned port = 0; port < 2; port++) dwr_bank[port] = bank_of(i_dwr_addr[port][2:0]);
+    brd_bank = bank_of(i_brd_addr[2:0]);
+    bwr_bank = bank_of(i_bwr_addr[2:0]);
   end
 
   // write steering
@@ -75,17 +70,17 @@ module bnt_twiddle_ram
     bank_we = '0;
     bank_waddr = '0;
     bank_wdata = '0;
-    for (int buffer = 0; buffer < BUFFERS; buffer++) begin
-      for (int bank = 0; bank < BANKS; bank++) begin
+    for (int unsigned buffer = 0; buffer < BUFFERS; buffer++) begin
+      for (int unsigned bank = 0; bank < BANKS; bank++) begin
         if (i_bwr_valid && i_bwr_buf == buffer[0] && bwr_bank == bank[BANK_W-1:0]) begin
           bank_we[buffer][bank] = 1'b1;
-          bank_waddr[buffer][bank] = row_of(i_bwr_addr);
+          bank_waddr[buffer][bank] = i_bwr_addr[LOG_ONCHIP-1:BANK_W];
           bank_wdata[buffer][bank] = i_bwr_data;
         end else begin
-          for (int port = 0; port < 2; port++) begin
+          for (int unsigned port = 0; port < 2; port++) begin
             if (i_dwr_valid && i_dwr_buf == buffer[0] && dwr_bank[port] == bank[BANK_W-1:0]) begin
               bank_we[buffer][bank] = 1'b1;
-              bank_waddr[buffer][bank] = row_of(i_dwr_addr[port]);
+              bank_waddr[buffer][bank] = i_dwr_addr[port][LOG_ONCHIP-1:BANK_W];
               bank_wdata[buffer][bank] = i_dwr_data[port];
             end
           end
@@ -98,17 +93,17 @@ module bnt_twiddle_ram
   always_comb begin
     bank_re = '0;
     bank_raddr = '0;
-    for (int buffer = 0; buffer < BUFFERS; buffer++) begin
-      for (int bank = 0; bank < BANKS; bank++) begin
+    for (int unsigned buffer = 0; buffer < BUFFERS; buffer++) begin
+      for (int unsigned bank = 0; bank < BANKS; bank++) begin
         if (i_brd_valid && i_brd_buf == buffer[0] && brd_bank == bank[BANK_W-1:0]) begin
           bank_re[buffer][bank] = 1'b1;
-          bank_raddr[buffer][bank] = row_of(i_brd_addr);
+          bank_raddr[buffer][bank] = i_brd_addr[LOG_ONCHIP-1:BANK_W];
         end else begin
-          for (int lane = LANES - 1; lane >= 0; lane--) begin
+          for (int unsigned lane = 0; lane < LANES; lane++) begin
             if (i_rd_valid[lane] && i_rd_buf == buffer[0] && rd_bank[lane] == bank[BANK_W-1:0])
             begin
               bank_re[buffer][bank] = 1'b1;
-              bank_raddr[buffer][bank] = row_of(i_rd_addr[lane]);
+              bank_raddr[buffer][bank] = i_rd_addr[lane][LOG_ONCHIP-1:BANK_W];
             end
           end
         end
@@ -143,7 +138,7 @@ module bnt_twiddle_ram
   end
 
   always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
       rd_data_nxt[lane] = bank_rdata[rd_buf_r][rd_bank_r[lane]];
     end
     brd_data_nxt = bank_rdata[brd_buf_r][brd_bank_r];
