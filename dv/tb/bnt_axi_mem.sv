@@ -1,0 +1,442 @@
+module bnt_axi_mem
+  import bnt_tb_pkg::*;
+(
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  cycle_t                   i_cycle,
+    input  id_t                      i_axi_awid,
+    input  addr_t                    i_axi_awaddr,
+    input  len_t                     i_axi_awlen,
+    input  logic   [ AXI_SIZE_W-1:0] i_axi_awsize,
+    input  logic   [AXI_BURST_W-1:0] i_axi_awburst,
+    input  logic                     i_axi_awvalid,
+    output logic                     o_axi_awready,
+    input  beat_t                    i_axi_wdata,
+    input  strb_t                    i_axi_wstrb,
+    input  logic                     i_axi_wlast,
+    input  logic                     i_axi_wvalid,
+    output logic                     o_axi_wready,
+    output id_t                      o_axi_bid,
+    output resp_t                    o_axi_bresp,
+    output logic                     o_axi_bvalid,
+    input  logic                     i_axi_bready,
+    input  id_t                      i_axi_arid,
+    input  addr_t                    i_axi_araddr,
+    input  len_t                     i_axi_arlen,
+    input  logic   [ AXI_SIZE_W-1:0] i_axi_arsize,
+    input  logic   [AXI_BURST_W-1:0] i_axi_arburst,
+    input  logic                     i_axi_arvalid,
+    output logic                     o_axi_arready,
+    output id_t                      o_axi_rid,
+    output beat_t                    o_axi_rdata,
+    output resp_t                    o_axi_rresp,
+    output logic                     o_axi_rlast,
+    output logic                     o_axi_rvalid,
+    input  logic                     i_axi_rready
+);
+
+  localparam int PERCENT = 100;
+  localparam logic [63:0] SEED_MIX = 64'h9e37_79b9_7f4a_7c15;
+  localparam logic [63:0] SCRAMBLE = 64'h2545_f491_4f6c_dd1d;
+
+  // behaviour set by the script
+  int unsigned rd_latency = 1;
+  int unsigned wr_latency = 1;
+  int unsigned stall_pct = 0;
+  bit reorder = 1'b0;
+  logic [63:0] rng_state = SEED_MIX;
+  error_rule_t error_rules[$];
+
+  // contents, one entry per 64-byte beat
+  beat_t memory[addr_t];
+
+  // transactions in flight
+  write_addr_t write_addrs[$];
+  write_beat_t write_beats[$];
+  write_resp_t write_resps[$];
+  read_burst_t read_bursts[$];
+  logic [31:0] next_tag;
+
+  // completed status writes
+  cycle_t status_cycles[$];
+  int unsigned status_count;
+
+  int unsigned protocol_errors = 0;
+
+  // registered outputs
+  logic awready_r;
+  logic wready_r;
+  logic arready_r;
+  logic bvalid_r;
+  id_t bid_r;
+  resp_t bresp_r;
+  logic bstatus_r;
+  logic rvalid_r;
+  id_t rid_r;
+  beat_t rdata_r;
+  resp_t rresp_r;
+  logic rlast_r;
+  logic [31:0] rtag_r;
+
+  // commit-time findings, one cycle wide
+  logic wlast_error_r;
+  logic status_addr_error_r;
+  logic [7:0] reads_outstanding_r;
+  logic w_first_r;
+
+  wire aw_hs = i_axi_awvalid && o_axi_awready;
+  wire w_hs = i_axi_wvalid && o_axi_wready;
+  wire b_hs = o_axi_bvalid && i_axi_bready;
+  wire ar_hs = i_axi_arvalid && o_axi_arready;
+  wire r_hs = o_axi_rvalid && i_axi_rready;
+
+  // the memory is reset with the block, so it offers nothing while reset is low
+  assign o_axi_awready = awready_r && i_rst_n;
+  assign o_axi_wready = wready_r && i_rst_n;
+  assign o_axi_arready = arready_r && i_rst_n;
+  assign o_axi_bvalid = bvalid_r && i_rst_n;
+  assign o_axi_bid = bid_r;
+  assign o_axi_bresp = bresp_r;
+  assign o_axi_rvalid = rvalid_r && i_rst_n;
+  assign o_axi_rid = rid_r;
+  assign o_axi_rdata = rdata_r;
+  assign o_axi_rresp = rresp_r;
+  assign o_axi_rlast = rlast_r;
+
+  // script interface
+  function automatic void configure(int unsigned read_latency, int unsigned write_latency,
+                                    int unsigned stall_percent, bit reorder_ids, int unsigned seed);
+    rd_latency = read_latency;
+    wr_latency = write_latency;
+    stall_pct = stall_percent;
+    reorder = reorder_ids;
+    rng_state = {32'h0, seed} ^ SEED_MIX;
+  endfunction
+
+  function automatic void preload(addr_t addr, beat_t data);
+    memory[addr>>BEAT_SHIFT] = data;
+  endfunction
+
+  function automatic beat_t peek(addr_t addr);
+    addr_t index = addr >> BEAT_SHIFT;
+    return memory.exists(index) ? memory[index] : '0;
+  endfunction
+
+  function automatic void add_error(addr_t lo, addr_t hi, bit write, resp_t resp);
+    error_rules.push_back('{lo: lo, hi: hi, write: write, resp: resp});
+  endfunction
+
+  function automatic void clear_errors();
+    error_rules.delete();
+  endfunction
+
+  // xorshift64*, the same sequence under every simulator
+  function automatic logic [31:0] random_word();
+    logic [63:0] product;
+    rng_state = rng_state ^ (rng_state >> 12);
+    rng_state = rng_state ^ (rng_state << 25);
+    rng_state = rng_state ^ (rng_state >> 27);
+    product   = rng_state * SCRAMBLE;
+    return product[63:32];
+  endfunction
+
+  function automatic bit stall();
+    if (stall_pct == 0) return 1'b0;
+    return (random_word() % PERCENT) < stall_pct;
+  endfunction
+
+  function automatic resp_t burst_resp(addr_t addr, len_t len, bit write);
+    addr_t last_byte = addr + ((addr_t'(len) + 1) << BEAT_SHIFT) - 1;
+    foreach (error_rules[i]) begin
+      if (error_rules[i].write == write && addr <= error_rules[i].hi &&
+          last_byte >= error_rules[i].lo) begin
+        return error_rules[i].resp;
+      end
+    end
+    return AXI_RESP_OKAY;
+  endfunction
+
+  function automatic cycle_t due_cycle(int unsigned latency);
+    return i_cycle + (latency > 0 ? cycle_t'(latency) - 1 : cycle_t'(0));
+  endfunction
+
+  // the oldest entry of each ID may go next
+  function automatic bit oldest_of_id(int position, bit write);
+    id_t id = write ? write_resps[position].id : read_bursts[position].id;
+    for (int k = 0; k < position; k++) begin
+      if (write && write_resps[k].id == id) return 1'b0;
+      if (!write && read_bursts[k].id == id) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic int pick_read();
+    int candidates[$];
+    foreach (read_bursts[i]) begin
+      if (!reorder && i > 0) break;
+      if (read_bursts[i].due <= i_cycle && oldest_of_id(i, 1'b0)) candidates.push_back(i);
+    end
+    if (candidates.size() == 0) return -1;
+    return candidates[random_word()%candidates.size()];
+  endfunction
+
+  function automatic int pick_write_resp();
+    int candidates[$];
+    foreach (write_resps[i]) begin
+      if (!reorder && i > 0) break;
+      if (write_resps[i].due <= i_cycle && oldest_of_id(i, 1'b1)) candidates.push_back(i);
+    end
+    if (candidates.size() == 0) return -1;
+    return candidates[random_word()%candidates.size()];
+  endfunction
+
+  function automatic beat_t random_beat();
+    beat_t value;
+    for (int k = 0; k < AXI_DATA_W / 32; k++) value[k*32+:32] = random_word();
+    return value;
+  endfunction
+
+  // W beats are taken in AW order once the whole burst is here, in either order of arrival
+  task automatic commit_writes();
+    while (write_addrs.size() > 0 && write_beats.size() > int'(write_addrs[0].len)) begin
+      write_addr_t burst = write_addrs.pop_front();
+      logic status = 1'b0;
+      for (int k = 0; k <= int'(burst.len); k++) begin
+        write_beat_t beat = write_beats.pop_front();
+        addr_t index = (burst.addr >> BEAT_SHIFT) + addr_t'(k);
+        if (beat.last != (k == int'(burst.len))) wlast_error_r <= 1'b1;
+        if (burst.len == 0 && beat.strb == STRB_STATUS) status = 1'b1;
+        if (burst.resp == AXI_RESP_OKAY) begin
+          beat_t merged = memory.exists(index) ? memory[index] : '0;
+          for (int b = 0; b < AXI_STRB_W; b++) begin
+            if (beat.strb[b]) merged[b*8+:8] = beat.data[b*8+:8];
+          end
+          memory[index] = merged;
+        end
+      end
+      if (status && burst.addr[DESC_SHIFT-1:0] != '0) status_addr_error_r <= 1'b1;
+      write_resps.push_back('{id: burst.id, resp: burst.resp, status: status,
+                            due: due_cycle(wr_latency)});
+    end
+  endtask
+
+  task automatic retire_read_beat();
+    foreach (read_bursts[i]) begin
+      if (read_bursts[i].tag == rtag_r) begin
+        if (read_bursts[i].beat == {1'b0, read_bursts[i].len}) read_bursts.delete(i);
+        else read_bursts[i].beat = read_bursts[i].beat + 1;
+        return;
+      end
+    end
+  endtask
+
+  task automatic offer_read_beat();
+    int position = pick_read();
+    rvalid_r <= 1'b0;
+    if (position >= 0 && !stall()) begin
+      read_burst_t burst = read_bursts[position];
+      addr_t address = burst.addr + (addr_t'(burst.beat) << BEAT_SHIFT);
+      rvalid_r <= 1'b1;
+      rid_r <= burst.id;
+      rresp_r <= burst.resp;
+      rlast_r <= burst.beat == {1'b0, burst.len};
+      rtag_r <= burst.tag;
+      rdata_r <= burst.resp == AXI_RESP_OKAY ? peek(address) : random_beat();
+    end
+  endtask
+
+  task automatic offer_write_resp();
+    int position = pick_write_resp();
+    bvalid_r <= 1'b0;
+    if (position >= 0 && !stall()) begin
+      bvalid_r <= 1'b1;
+      bid_r <= write_resps[position].id;
+      bresp_r <= write_resps[position].resp;
+      bstatus_r <= write_resps[position].status;
+      write_resps.delete(position);
+    end
+  endtask
+
+  // transaction engine
+  always @(posedge i_clk) begin
+    wlast_error_r <= 1'b0;
+    status_addr_error_r <= 1'b0;
+
+    if (!i_rst_n) begin
+      write_addrs.delete();
+      write_beats.delete();
+      write_resps.delete();
+      read_bursts.delete();
+      status_cycles.delete();
+      status_count = 0;
+      next_tag = '0;
+      awready_r <= 1'b0;
+      wready_r <= 1'b0;
+      arready_r <= 1'b0;
+      bvalid_r <= 1'b0;
+      rvalid_r <= 1'b0;
+      bid_r <= '0;
+      bresp_r <= '0;
+      bstatus_r <= 1'b0;
+      rid_r <= '0;
+      rdata_r <= '0;
+      rresp_r <= '0;
+      rlast_r <= 1'b0;
+      rtag_r <= '0;
+      reads_outstanding_r <= '0;
+    end else begin
+      // write channels
+      if (aw_hs) begin
+        write_addrs.push_back('{id: i_axi_awid, addr: i_axi_awaddr, len: i_axi_awlen,
+                              resp: burst_resp(i_axi_awaddr, i_axi_awlen, 1'b1)});
+      end
+      if (w_hs) begin
+        write_beats.push_back('{data: i_axi_wdata, strb: i_axi_wstrb, last: i_axi_wlast});
+      end
+      commit_writes();
+
+      // write response
+      if (b_hs) begin
+        if (bstatus_r) begin
+          status_cycles.push_back(i_cycle);
+          status_count = status_count + 1;
+        end
+      end
+      if (!bvalid_r || i_axi_bready) offer_write_resp();
+
+      // read address
+      if (ar_hs) begin
+        read_bursts.push_back('{id: i_axi_arid, addr: i_axi_araddr, len: i_axi_arlen,
+                              resp: burst_resp(i_axi_araddr, i_axi_arlen, 1'b0), tag: next_tag,
+                              due: due_cycle(rd_latency), beat: '0});
+        next_tag = next_tag + 1;
+      end
+
+      // read data
+      if (r_hs) retire_read_beat();
+      if (!rvalid_r || i_axi_rready) offer_read_beat();
+      reads_outstanding_r <= 8'(read_bursts.size());
+
+      // ready stalls
+      awready_r <= !stall();
+      wready_r <= !stall();
+      arready_r <= !stall();
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) w_first_r <= 1'b1;
+    else if (w_hs) w_first_r <= i_axi_wlast;
+  end
+
+  // block outputs during reset
+  a_no_valid_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !i_axi_awvalid && !i_axi_wvalid && !i_axi_arvalid)
+  else begin
+    protocol_errors++;
+    $error("axi: VALID from the block during reset");
+  end
+
+  a_no_ready_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !i_axi_rready && !i_axi_bready)
+  else begin
+    protocol_errors++;
+    $error("axi: RREADY or BREADY from the block during reset");
+  end
+
+  // handshake stability
+  a_aw_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_axi_awvalid && !o_axi_awready |=> i_axi_awvalid && $stable(
+      {i_axi_awid, i_axi_awaddr, i_axi_awlen, i_axi_awsize, i_axi_awburst}
+  ))
+  else begin
+    protocol_errors++;
+    $error("axi: AW dropped or changed before AWREADY");
+  end
+
+  a_w_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_axi_wvalid && !o_axi_wready |=> i_axi_wvalid && $stable(
+      {i_axi_wdata, i_axi_wstrb, i_axi_wlast}
+  ))
+  else begin
+    protocol_errors++;
+    $error("axi: W dropped or changed before WREADY");
+  end
+
+  a_ar_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_axi_arvalid && !o_axi_arready |=> i_axi_arvalid && $stable(
+      {i_axi_arid, i_axi_araddr, i_axi_arlen, i_axi_arsize, i_axi_arburst}
+  ))
+  else begin
+    protocol_errors++;
+    $error("axi: AR dropped or changed before ARREADY");
+  end
+
+  // burst shape
+  a_aw_shape :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    aw_hs |-> i_axi_awburst == AXI_BURST_INCR && i_axi_awsize == AXI_SIZE_BEAT
+      && 32'(i_axi_awlen) < MAX_BURST_BEATS && i_axi_awaddr[BEAT_SHIFT-1:0] == '0
+      && 13'(i_axi_awaddr[11:0]) + ((13'(i_axi_awlen) + 13'd1) << BEAT_SHIFT) <= 13'(PAGE_BYTES))
+  else begin
+    protocol_errors++;
+    $error("axi: write burst addr %h len %0d size %0d burst %0d breaks the burst rules",
+           i_axi_awaddr, i_axi_awlen, i_axi_awsize, i_axi_awburst);
+  end
+
+  a_ar_shape :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ar_hs |-> i_axi_arburst == AXI_BURST_INCR && i_axi_arsize == AXI_SIZE_BEAT
+      && 32'(i_axi_arlen) < MAX_BURST_BEATS && i_axi_araddr[BEAT_SHIFT-1:0] == '0
+      && 13'(i_axi_araddr[11:0]) + ((13'(i_axi_arlen) + 13'd1) << BEAT_SHIFT) <= 13'(PAGE_BYTES))
+  else begin
+    protocol_errors++;
+    $error("axi: read burst addr %h len %0d size %0d burst %0d breaks the burst rules",
+           i_axi_araddr, i_axi_arlen, i_axi_arsize, i_axi_arburst);
+  end
+
+  a_desc_fetch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ar_hs && i_axi_arid == DESC_FETCH_ID |->
+      i_axi_arlen == len_t'(DESC_FETCH_BEATS - 1) && i_axi_araddr[DESC_SHIFT-1:0] == '0)
+  else begin
+    protocol_errors++;
+    $error("axi: descriptor fetch addr %h len %0d is not one aligned two-beat burst", i_axi_araddr,
+           i_axi_arlen);
+  end
+
+  a_reads_outstanding :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    reads_outstanding_r <= 8'(MAX_READS_OUTSTANDING))
+  else begin
+    protocol_errors++;
+    $error("axi: %0d read bursts outstanding", reads_outstanding_r);
+  end
+
+  // write data
+  a_w_strobes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    w_hs |-> i_axi_wstrb == STRB_ALL || (i_axi_wstrb == STRB_STATUS && i_axi_wlast && w_first_r))
+  else begin
+    protocol_errors++;
+    $error("axi: write strobes %h first %0d last %0d", i_axi_wstrb, w_first_r, i_axi_wlast);
+  end
+
+  a_wlast :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !wlast_error_r)
+  else begin
+    protocol_errors++;
+    $error("axi: WLAST not on exactly the last beat of its burst");
+  end
+
+  a_status_addr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !status_addr_error_r)
+  else begin
+    protocol_errors++;
+    $error("axi: status write outside the first 64 bytes of a descriptor");
+  end
+
+endmodule

@@ -1,0 +1,78 @@
+package bnt_tb_pkg;
+
+  // bus widths
+  localparam int APB_ADDR_W = 12;
+  localparam int APB_DATA_W = 32;
+  localparam int AXI_ID_W = 5;
+  localparam int AXI_ADDR_W = 64;
+  localparam int AXI_LEN_W = 8;
+  localparam int AXI_SIZE_W = 3;
+  localparam int AXI_BURST_W = 2;
+  localparam int AXI_RESP_W = 2;
+  localparam int AXI_DATA_W = 512;
+  localparam int AXI_STRB_W = AXI_DATA_W / 8;
+  localparam int CYCLE_W = 64;
+
+  // memory traffic rules
+  localparam int BEAT_SHIFT = 6;
+  localparam int PAGE_BYTES = 4096;
+  localparam int MAX_BURST_BEATS = 16;
+  localparam int MAX_READS_OUTSTANDING = 32;
+  localparam int DESC_SHIFT = 7;
+  localparam int DESC_FETCH_BEATS = 2;
+  localparam logic [AXI_SIZE_W-1:0] AXI_SIZE_BEAT = AXI_SIZE_W'(BEAT_SHIFT);
+  localparam logic [AXI_BURST_W-1:0] AXI_BURST_INCR = 2'b01;
+  localparam logic [AXI_RESP_W-1:0] AXI_RESP_OKAY = 2'b00;
+  localparam logic [AXI_RESP_W-1:0] AXI_RESP_SLVERR = 2'b10;
+  localparam logic [AXI_RESP_W-1:0] AXI_RESP_DECERR = 2'b11;
+  localparam logic [AXI_ID_W-1:0] DESC_FETCH_ID = 5'd31;
+  localparam logic [AXI_STRB_W-1:0] STRB_ALL = '1;
+  localparam logic [AXI_STRB_W-1:0] STRB_STATUS = 64'h0000_0000_0000_fff0;
+
+  typedef logic [AXI_ID_W-1:0] id_t;
+  typedef logic [AXI_ADDR_W-1:0] addr_t;
+  typedef logic [AXI_LEN_W-1:0] len_t;
+  typedef logic [AXI_RESP_W-1:0] resp_t;
+  typedef logic [AXI_DATA_W-1:0] beat_t;
+  typedef logic [AXI_STRB_W-1:0] strb_t;
+  typedef logic [CYCLE_W-1:0] cycle_t;
+
+  // memory model records
+  typedef struct packed {
+    id_t    id;
+    addr_t  addr;
+    len_t   len;
+    resp_t  resp;
+    logic [31:0] tag;
+    cycle_t due;
+    logic [AXI_LEN_W:0] beat;
+  } read_burst_t;
+
+  typedef struct packed {
+    id_t   id;
+    addr_t addr;
+    len_t  len;
+    resp_t resp;
+  } write_addr_t;
+
+  typedef struct packed {
+    beat_t data;
+    strb_t strb;
+    logic  last;
+  } write_beat_t;
+
+  typedef struct packed {
+    id_t    id;
+    resp_t  resp;
+    logic   status;
+    cycle_t due;
+  } write_resp_t;
+
+  typedef struct packed {
+    addr_t lo;
+    addr_t hi;
+    logic  write;
+    resp_t resp;
+  } error_rule_t;
+
+endpackage

@@ -1,0 +1,554 @@
+module tb_top #(
+    parameter int LANES = 4,
+    parameter int LOG_ONCHIP = 12,
+    parameter int FIELD_W = 256,
+    parameter logic [255:0] MODULUS = 256'h73eda753299d7d483339d80809a1d80553bda402fffe5bfeffffffff00000001
+);
+  import bnt_tb_pkg::*;
+
+  localparam int HALF_PERIOD = 5;
+  localparam int START_RESET_CYCLES = 8;
+  localparam byte CARRIAGE_RETURN = 8'h0d;
+  localparam longint unsigned DEFAULT_MAX_CYCLES = 2_000_000;
+
+  // clock, reset and cycle count
+  logic clk = 1'b1;
+  logic rst_n = 1'b0;
+  logic rst_n_nxt = 1'b0;
+  cycle_t cycle = '0;
+  longint unsigned max_cycles = DEFAULT_MAX_CYCLES;
+
+  always #HALF_PERIOD clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // stimulus changes on the falling edge
+  always @(negedge clk) rst_n = rst_n_nxt;
+
+  // apb
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [APB_ADDR_W-1:0] paddr;
+  logic [APB_DATA_W-1:0] pwdata;
+  logic [APB_DATA_W-1:0] prdata;
+  logic pready;
+  logic pslverr;
+
+  // axi
+  id_t axi_awid;
+  addr_t axi_awaddr;
+  len_t axi_awlen;
+  logic [AXI_SIZE_W-1:0] axi_awsize;
+  logic [AXI_BURST_W-1:0] axi_awburst;
+  logic axi_awvalid;
+  logic axi_awready;
+  beat_t axi_wdata;
+  strb_t axi_wstrb;
+  logic axi_wlast;
+  logic axi_wvalid;
+  logic axi_wready;
+  id_t axi_bid;
+  resp_t axi_bresp;
+  logic axi_bvalid;
+  logic axi_bready;
+  id_t axi_arid;
+  addr_t axi_araddr;
+  len_t axi_arlen;
+  logic [AXI_SIZE_W-1:0] axi_arsize;
+  logic [AXI_BURST_W-1:0] axi_arburst;
+  logic axi_arvalid;
+  logic axi_arready;
+  id_t axi_rid;
+  beat_t axi_rdata;
+  resp_t axi_rresp;
+  logic axi_rlast;
+  logic axi_rvalid;
+  logic axi_rready;
+  logic irq;
+
+  bnt_top #(
+      .LANES(LANES),
+      .LOG_ONCHIP(LOG_ONCHIP),
+      .FIELD_W(FIELD_W),
+      .MODULUS(MODULUS)
+  ) u_dut (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_psel(psel),
+      .i_penable(penable),
+      .i_pwrite(pwrite),
+      .i_paddr(paddr),
+      .i_pwdata(pwdata),
+      .o_prdata(prdata),
+      .o_pready(pready),
+      .o_pslverr(pslverr),
+      .o_axi_awid(axi_awid),
+      .o_axi_awaddr(axi_awaddr),
+      .o_axi_awlen(axi_awlen),
+      .o_axi_awsize(axi_awsize),
+      .o_axi_awburst(axi_awburst),
+      .o_axi_awvalid(axi_awvalid),
+      .i_axi_awready(axi_awready),
+      .o_axi_wdata(axi_wdata),
+      .o_axi_wstrb(axi_wstrb),
+      .o_axi_wlast(axi_wlast),
+      .o_axi_wvalid(axi_wvalid),
+      .i_axi_wready(axi_wready),
+      .i_axi_bid(axi_bid),
+      .i_axi_bresp(axi_bresp),
+      .i_axi_bvalid(axi_bvalid),
+      .o_axi_bready(axi_bready),
+      .o_axi_arid(axi_arid),
+      .o_axi_araddr(axi_araddr),
+      .o_axi_arlen(axi_arlen),
+      .o_axi_arsize(axi_arsize),
+      .o_axi_arburst(axi_arburst),
+      .o_axi_arvalid(axi_arvalid),
+      .i_axi_arready(axi_arready),
+      .i_axi_rid(axi_rid),
+      .i_axi_rdata(axi_rdata),
+      .i_axi_rresp(axi_rresp),
+      .i_axi_rlast(axi_rlast),
+      .i_axi_rvalid(axi_rvalid),
+      .o_axi_rready(axi_rready),
+      .o_irq(irq)
+  );
+
+  bnt_apb_master u_apb (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .o_psel(psel),
+      .o_penable(penable),
+      .o_pwrite(pwrite),
+      .o_paddr(paddr),
+      .o_pwdata(pwdata),
+      .i_prdata(prdata),
+      .i_pready(pready),
+      .i_pslverr(pslverr)
+  );
+
+  bnt_axi_mem u_mem (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_cycle(cycle),
+      .i_axi_awid(axi_awid),
+      .i_axi_awaddr(axi_awaddr),
+      .i_axi_awlen(axi_awlen),
+      .i_axi_awsize(axi_awsize),
+      .i_axi_awburst(axi_awburst),
+      .i_axi_awvalid(axi_awvalid),
+      .o_axi_awready(axi_awready),
+      .i_axi_wdata(axi_wdata),
+      .i_axi_wstrb(axi_wstrb),
+      .i_axi_wlast(axi_wlast),
+      .i_axi_wvalid(axi_wvalid),
+      .o_axi_wready(axi_wready),
+      .o_axi_bid(axi_bid),
+      .o_axi_bresp(axi_bresp),
+      .o_axi_bvalid(axi_bvalid),
+      .i_axi_bready(axi_bready),
+      .i_axi_arid(axi_arid),
+      .i_axi_araddr(axi_araddr),
+      .i_axi_arlen(axi_arlen),
+      .i_axi_arsize(axi_arsize),
+      .i_axi_arburst(axi_arburst),
+      .i_axi_arvalid(axi_arvalid),
+      .o_axi_arready(axi_arready),
+      .o_axi_rid(axi_rid),
+      .o_axi_rdata(axi_rdata),
+      .o_axi_rresp(axi_rresp),
+      .o_axi_rlast(axi_rlast),
+      .o_axi_rvalid(axi_rvalid),
+      .i_axi_rready(axi_rready)
+  );
+
+  // scoreboard
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+  int unsigned line_number = 0;
+  int unsigned tb_errors = 0;
+
+  function automatic void pass_check();
+    passed++;
+  endfunction
+
+  function automatic void fail_check(string detail);
+    failed++;
+    $display("tb: line %0d: %s", line_number, detail);
+  endfunction
+
+  function automatic int unsigned total_failed();
+    return failed + tb_errors + u_apb.protocol_errors + u_mem.protocol_errors;
+  endfunction
+
+  function automatic void report();
+    $display("tb: %0d passed, %0d failed", passed, total_failed());
+  endfunction
+
+  task automatic finish_run();
+    report();
+    if (total_failed() > 0 || passed == 0) $fatal(1, "run failed");
+    $finish;
+  endtask
+
+  // watchdog
+  always @(posedge clk) begin
+    if (cycle >= max_cycles) begin
+      failed++;
+      $display("tb: line %0d: watchdog expired at cycle %0d", line_number, cycle);
+      report();
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // script commands, each called just after a rising edge and returning just after one
+  task automatic apb_write(logic [APB_ADDR_W-1:0] offset, logic [APB_DATA_W-1:0] data);
+    logic slverr;
+    u_apb.write(offset, data, slverr);
+    if (slverr) $display("tb: line %0d: apbw %h answered with PSLVERR", line_number, offset);
+  endtask
+
+  task automatic apb_read(logic [APB_ADDR_W-1:0] offset, output logic [APB_DATA_W-1:0] data);
+    logic slverr;
+    u_apb.read(offset, data, slverr);
+    if (slverr) $display("tb: line %0d: apbr %h answered with PSLVERR", line_number, offset);
+  endtask
+
+  task automatic apb_check(logic [APB_ADDR_W-1:0] offset, logic [APB_DATA_W-1:0] expect_value,
+                           logic [APB_DATA_W-1:0] mask);
+    logic [APB_DATA_W-1:0] value;
+    apb_read(offset, value);
+    if ((value & mask) === (expect_value & mask)) pass_check();
+    else
+      fail_check($sformatf("apbr %h expected %h seen %h mask %h", offset, expect_value, value, mask
+                 ));
+  endtask
+
+  task automatic apb_poll(logic [APB_ADDR_W-1:0] offset, logic [APB_DATA_W-1:0] expect_value,
+                          logic [APB_DATA_W-1:0] mask, longint unsigned limit);
+    logic [APB_DATA_W-1:0] value;
+    cycle_t start = cycle;
+    forever begin
+      apb_read(offset, value);
+      if ((value & mask) === (expect_value & mask)) begin
+        pass_check();
+        return;
+      end
+      if (cycle - start >= limit) begin
+        fail_check($sformatf(
+                   "poll %h expected %h seen %h mask %h after %0d cycles",
+                   offset,
+                   expect_value,
+                   value,
+                   mask,
+                   cycle - start
+                   ));
+        return;
+      end
+    end
+  endtask
+
+  task automatic wait_irq(logic level, longint unsigned limit);
+    cycle_t start = cycle;
+    while (irq !== level && cycle - start < limit) @(posedge clk);
+    if (irq === level) pass_check();
+    else fail_check($sformatf("irq expected %0d seen %b after %0d cycles", level, irq, limit));
+  endtask
+
+  task automatic wait_status(int unsigned count, longint unsigned limit);
+    cycle_t start = cycle;
+    while (u_mem.status_count < count && cycle - start < limit) @(posedge clk);
+    if (u_mem.status_count >= count) pass_check();
+    else
+      fail_check($sformatf(
+                 "statwait expected %0d status writes seen %0d after %0d cycles",
+                 count,
+                 u_mem.status_count,
+                 limit
+                 ));
+  endtask
+
+  task automatic apply_reset(int unsigned cycles);
+    rst_n_nxt = 1'b0;
+    repeat (cycles) @(posedge clk);
+    rst_n_nxt = 1'b1;
+  endtask
+
+  function automatic void check_beat(addr_t addr, beat_t expect_value, beat_t mask);
+    beat_t value = u_mem.peek(addr);
+    if ((value & mask) === (expect_value & mask)) pass_check();
+    else
+      fail_check(
+          $sformatf(
+          "check %h expected %h seen %h mask %h", addr, expect_value & mask, value & mask, mask));
+  endfunction
+
+  function automatic void check_beat_any(addr_t addr, beat_t mask, beat_t first, beat_t second);
+    beat_t value = u_mem.peek(addr);
+    if ((value & mask) === (first & mask) || (value & mask) === (second & mask)) pass_check();
+    else
+      fail_check($sformatf(
+                 "checkany %h expected %h or %h seen %h mask %h",
+                 addr,
+                 first & mask,
+                 second & mask,
+                 value & mask,
+                 mask
+                 ));
+  endfunction
+
+  function automatic void check_period(int unsigned first, int unsigned last,
+                                       longint unsigned limit);
+    longint unsigned period;
+    if (last <= first || last >= u_mem.status_cycles.size()) begin
+      fail_check($sformatf(
+                 "period %0d to %0d needs %0d status writes, %0d completed",
+                 first,
+                 last,
+                 last + 1,
+                 u_mem.status_cycles.size()
+                 ));
+      return;
+    end
+    period = (u_mem.status_cycles[last] - u_mem.status_cycles[first]) / (cycle_t'(last) - cycle_t'(first));
+    $display("period %0d", period);
+    if (period <= limit) pass_check();
+    else fail_check($sformatf("period expected at most %0d seen %0d", limit, period));
+  endfunction
+
+  function automatic bit aligned(addr_t addr);
+    return addr[BEAT_SHIFT-1:0] == '0;
+  endfunction
+
+  // script parsing
+  function automatic string tokens_text(const ref string tokens[$]);
+    string text = "";
+    foreach (tokens[i]) text = i == 0 ? tokens[i] : {text, " ", tokens[i]};
+    return text;
+  endfunction
+
+  function automatic void split(string text, ref string tokens[$]);
+    string token = "";
+    tokens.delete();
+    for (int i = 0; i < text.len(); i++) begin
+      if (text[i] == " " || text[i] == "\t" || text[i] == "\n" || text[i] == CARRIAGE_RETURN) begin
+        if (token.len() > 0) tokens.push_back(token);
+        token = "";
+      end else begin
+        token = {token, string'(text[i])};
+      end
+    end
+    if (token.len() > 0) tokens.push_back(token);
+  endfunction
+
+  function automatic bit parse_hex(string token, int width, output beat_t value);
+    logic [3:0] digit;
+    value = '0;
+    if (token.len() == 0 || token.len() > AXI_DATA_W / 4) return 1'b0;
+    for (int i = 0; i < token.len(); i++) begin
+      if (token[i] >= "0" && token[i] <= "9") digit = 4'(int'(token[i]) - int'("0"));
+      else if (token[i] >= "a" && token[i] <= "f") digit = 4'(int'(token[i]) - int'("a") + 10);
+      else if (token[i] >= "A" && token[i] <= "F") digit = 4'(int'(token[i]) - int'("A") + 10);
+      else return 1'b0;
+      value = {value[AXI_DATA_W-5:0], digit};
+    end
+    return width >= AXI_DATA_W || (value >> width) == '0;
+  endfunction
+
+  function automatic bit parse_dec(string token, output longint unsigned value);
+    value = 0;
+    if (token.len() == 0 || token.len() > 18) return 1'b0;
+    for (int i = 0; i < token.len(); i++) begin
+      if (token[i] < "0" || token[i] > "9") return 1'b0;
+      value = value * 10 + longint'(int'(token[i]) - int'("0"));
+    end
+    return 1'b1;
+  endfunction
+
+  // one script line; returns 1 on end
+  task automatic run_line(string text, output bit done);
+    string tokens[$];
+    string command;
+    bit ok;
+    beat_t hex[4];
+    longint unsigned number[5];
+    logic [APB_DATA_W-1:0] value;
+
+    done = 1'b0;
+    split(text, tokens);
+    if (tokens.size() == 0 || tokens[0].substr(0, 0) == "#") return;
+    command = tokens[0];
+
+    case (command)
+      "config": begin
+        ok = tokens.size() == 6;
+        for (int i = 0; i < 5 && ok; i++) begin
+          if (i == 3) ok = parse_hex(tokens[i+1], 1, hex[0]);
+          else ok = parse_dec(tokens[i+1], number[i]);
+        end
+        if (!ok || number[2] > 100) fail_check({"bad line: ", tokens_text(tokens)});
+        else
+          u_mem.configure(int'(number[0]), int'(number[1]), int'(number[2]), hex[0][0],
+                          int'(number[4]));
+      end
+
+      "mem": begin
+        ok = tokens.size() == 3 && parse_hex(tokens[1], AXI_ADDR_W, hex[0]) &&
+            parse_hex(tokens[2], AXI_DATA_W, hex[1]) && aligned(addr_t'(hex[0]));
+        if (!ok) fail_check({"bad line: ", tokens_text(tokens)});
+        else u_mem.preload(addr_t'(hex[0]), hex[1]);
+      end
+
+      "apbw": begin
+        ok = tokens.size() == 3 && parse_hex(tokens[1], APB_ADDR_W, hex[0]) &&
+            parse_hex(tokens[2], APB_DATA_W, hex[1]);
+        if (!ok) fail_check({"bad line: ", tokens_text(tokens)});
+        else apb_write(APB_ADDR_W'(hex[0]), APB_DATA_W'(hex[1]));
+      end
+
+      "apbr": begin
+        ok = tokens.size() == 4 && parse_hex(tokens[1], APB_ADDR_W, hex[0]) &&
+            parse_hex(tokens[2], APB_DATA_W, hex[1]) && parse_hex(tokens[3], APB_DATA_W, hex[2]);
+        if (!ok) fail_check({"bad line: ", tokens_text(tokens)});
+        else apb_check(APB_ADDR_W'(hex[0]), APB_DATA_W'(hex[1]), APB_DATA_W'(hex[2]));
+      end
+
+      "show": begin
+        ok = tokens.size() == 3 && parse_hex(tokens[1], APB_ADDR_W, hex[0]);
+        if (!ok) fail_check({"bad line: ", tokens_text(tokens)});
+        else begin
+          apb_read(APB_ADDR_W'(hex[0]), value);
+          $display("show %s %0d", tokens[2], value);
+        end
+      end
+
+      "poll": begin
+        ok = tokens.size() == 5 && parse_hex(tokens[1], APB_ADDR_W, hex[0]) &&
+            parse_hex(tokens[2], APB_DATA_W, hex[1]) && parse_hex(tokens[3], APB_DATA_W, hex[2]) &&
+            parse_dec(tokens[4], number[0]);
+        if (!ok) fail_check({"bad line: ", tokens_text(tokens)});
+        else apb_poll(APB_ADDR_W'(hex[0]), APB_DATA_W'(hex[1]), APB_DATA_W'(hex[2]), number[0]);
+      end
+
+      "irq": begin
+        ok = tokens.size() == 3 && parse_hex(tokens[1], 1, hex[0]) &&
+            parse_dec(tokens[2], number[0]);
+        if (!ok) fail_check({"bad line: ", tokens_text(tokens)});
+        else wait_irq(hex[0][0], number[0]);
+      end
+
+      "idle": begin
+        ok = tokens.size() == 2 && parse_dec(tokens[1], number[0]);
+        if (!ok) fail_check({"bad line: ", tokens_text(tokens)});
+        else repeat (int'(number[0])) @(posedge clk);
+      end
+
+      "check": begin
+        ok = tokens.size() == 4 && parse_hex(tokens[1], AXI_ADDR_W, hex[0]) &&
+            parse_hex(tokens[2], AXI_DATA_W, hex[1]) && parse_hex(tokens[3], AXI_DATA_W, hex[2]) &&
+            aligned(addr_t'(hex[0]));
+        if (!ok) fail_check({"bad line: ", tokens_text(tokens)});
+        else check_beat(addr_t'(hex[0]), hex[1], hex[2]);
+      end
+
+      "checkany": begin
+        ok = tokens.size() == 5 && parse_hex(tokens[1], AXI_ADDR_W, hex[0]) &&
+            parse_hex(tokens[2], AXI_DATA_W, hex[1]) && parse_hex(tokens[3], AXI_DATA_W, hex[2]) &&
+            parse_hex(tokens[4], AXI_DATA_W, hex[3]) && aligned(addr_t'(hex[0]));
+        if (!ok) fail_check({"bad line: ", tokens_text(tokens)});
+        else check_beat_any(addr_t'(hex[0]), hex[1], hex[2], hex[3]);
+      end
+
+      "err": begin
+        ok = tokens.size() == 5 && parse_hex(tokens[1], AXI_ADDR_W, hex[0]) &&
+            parse_hex(tokens[2], AXI_ADDR_W, hex[1]) && (tokens[3] == "r" || tokens[3] == "w") &&
+            parse_hex(tokens[4], AXI_RESP_W, hex[2]) &&
+            (resp_t'(hex[2]) == AXI_RESP_SLVERR || resp_t'(hex[2]) == AXI_RESP_DECERR);
+        if (!ok) fail_check({"bad line: ", tokens_text(tokens)});
+        else u_mem.add_error(addr_t'(hex[0]), addr_t'(hex[1]), tokens[3] == "w", resp_t'(hex[2]));
+      end
+
+      "errclear": begin
+        if (tokens.size() != 1) fail_check({"bad line: ", tokens_text(tokens)});
+        else u_mem.clear_errors();
+      end
+
+      "reset": begin
+        ok = tokens.size() == 2 && parse_dec(tokens[1], number[0]) && number[0] > 0;
+        if (!ok) fail_check({"bad line: ", tokens_text(tokens)});
+        else apply_reset(int'(number[0]));
+      end
+
+      "statwait": begin
+        ok = tokens.size() == 3 && parse_dec(tokens[1], number[0]) &&
+            parse_dec(tokens[2], number[1]);
+        if (!ok) fail_check({"bad line: ", tokens_text(tokens)});
+        else wait_status(int'(number[0]), number[1]);
+      end
+
+      "period": begin
+        ok = tokens.size() == 4 && parse_dec(tokens[1], number[0]) &&
+            parse_dec(tokens[2], number[1]) && parse_dec(tokens[3], number[2]);
+        if (!ok) fail_check({"bad line: ", tokens_text(tokens)});
+        else check_period(int'(number[0]), int'(number[1]), number[2]);
+      end
+
+      "cycles": begin
+        if (tokens.size() != 2) fail_check({"bad line: ", tokens_text(tokens)});
+        else $display("cycles %s %0d", tokens[1], cycle);
+      end
+
+      "end": begin
+        if (tokens.size() != 1) fail_check({"bad line: ", tokens_text(tokens)});
+        done = 1'b1;
+      end
+
+      default: fail_check({"unknown command: ", tokens_text(tokens)});
+    endcase
+  endtask
+
+  // main sequence
+  initial begin : main
+    string path;
+    string text;
+    int file;
+    bit done;
+
+    if ($value$plusargs("max_cycles=%d", max_cycles) && max_cycles == 0)
+      max_cycles = DEFAULT_MAX_CYCLES;
+    if (!$value$plusargs("script=%s", path)) begin
+      $display("tb: no +script=<path> given");
+      report();
+      $fatal(1, "no script");
+    end
+    file = $fopen(path, "r");
+    if (file == 0) begin
+      $display("tb: cannot open %s", path);
+      report();
+      $fatal(1, "no script");
+    end
+
+    repeat (START_RESET_CYCLES) @(posedge clk);
+    rst_n_nxt = 1'b1;
+
+    done = 1'b0;
+    while (!done && $fgets(
+        text, file
+    ) > 0) begin
+      line_number++;
+      run_line(text, done);
+    end
+    $fclose(file);
+    finish_run();
+  end
+
+  // interrupt during reset
+  a_no_irq_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !irq)
+  else begin
+    tb_errors++;
+    $error("irq high during reset");
+  end
+
+endmodule
