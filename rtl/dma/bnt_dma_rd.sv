@@ -147,9 +147,13 @@ module bnt_dma_rd
 
   // completion
   logic head_done;
+  dma_done_t head_status;
+  logic retire_valid_r;
+  dma_done_t retire_r;
+  logic [AXI_ADDR_W-1:0] retire_base_r;
+  logic [ELEM_W-1:0] retire_err_elem_r;
   logic done_valid_r;
   dma_done_t done_r;
-  dma_done_t head_status;
 
   // burst generator
 
@@ -432,8 +436,6 @@ module bnt_dma_rd
     if (load_err_r[load_head_r]) begin
       head_status.status.code = ST_AXI_ERROR;
       head_status.status.axi_resp = load_err_resp_r[load_head_r];
-      head_status.status.err_addr =
-          elem_addr(load_req_r[load_head_r].addr, (INDEX_W + 1)'(load_err_elem_r[load_head_r]));
     end else if (load_nc_r[load_head_r]) begin
       head_status.status.code  = ST_NON_CANONICAL;
       head_status.status.index = INDEX_W'(load_nc_index_r[load_head_r]);
@@ -442,13 +444,29 @@ module bnt_dma_rd
     end
   end
 
+  // The error address is added in a second stage, off the context multiplexer.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      done_valid_r <= 1'b0;
-      done_r       <= '0;
+      retire_valid_r    <= 1'b0;
+      retire_r          <= '0;
+      retire_base_r     <= '0;
+      retire_err_elem_r <= '0;
+      done_valid_r      <= 1'b0;
+      done_r            <= '0;
     end else begin
-      done_valid_r <= head_done;
-      if (head_done) done_r <= head_status;
+      retire_valid_r <= head_done;
+      if (head_done) begin
+        retire_r          <= head_status;
+        retire_base_r     <= load_req_r[load_head_r].addr;
+        retire_err_elem_r <= load_err_elem_r[load_head_r];
+      end
+      done_valid_r <= retire_valid_r;
+      if (retire_valid_r) begin
+        done_r <= retire_r;
+        if (retire_r.status.code == ST_AXI_ERROR) begin
+          done_r.status.err_addr <= elem_addr(retire_base_r, (INDEX_W + 1)'(retire_err_elem_r));
+        end
+      end
     end
   end
 

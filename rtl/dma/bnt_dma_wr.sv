@@ -133,7 +133,7 @@ module bnt_dma_wr
   logic burst_full;
   logic err_r;
   logic [1:0] err_resp_r;
-  logic [AXI_ADDR_W-1:0] err_addr_r;
+  logic [BEAT_W-1:0] err_beat_r;
   logic done_valid_r;
   dma_done_t done_r;
 
@@ -376,17 +376,17 @@ module bnt_dma_wr
       bready_r   <= 1'b0;
       err_r      <= 1'b0;
       err_resp_r <= '0;
-      err_addr_r <= '0;
+      err_beat_r <= '0;
     end else begin
       bready_r <= 1'b1;
       if (accept_store) begin
         err_r      <= 1'b0;
         err_resp_r <= '0;
-        err_addr_r <= '0;
+        err_beat_r <= '0;
       end else if (b_data && i_axi_bresp[1] && !err_r) begin
         err_r      <= 1'b1;
         err_resp_r <= i_axi_bresp;
-        err_addr_r <= elem_addr(store_base_r, (INDEX_W + 1)'({burst_head, 1'b0}));
+        err_beat_r <= burst_head;
       end
     end
   end
@@ -408,7 +408,8 @@ module bnt_dma_wr
         done_r.status.code      <= err_r ? ST_AXI_ERROR : ST_DONE;
         done_r.status.axi_write <= err_r;
         done_r.status.axi_resp  <= err_resp_r;
-        done_r.status.err_addr  <= err_addr_r;
+        if (err_r)
+          done_r.status.err_addr <= elem_addr(store_base_r, (INDEX_W + 1)'({err_beat_r, 1'b0}));
       end
     end
   end
