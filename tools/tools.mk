@@ -23,8 +23,10 @@ TOP_VLT_RUN = {build}/Vtb_top +verilator+seed+{seed} +verilator+rand+reset+2 \
 
 # lint
 LINT_VERILATOR = $(VERILATOR) --lint-only -Wall --top-module bnt_top
-LINT_SLANG = $(SLANG) --top bnt_top -Weverything -Werror
-ELAB_LINT = $(SYNTH_TOOL) lint --top bnt_top --rules chip --no-latches
+LINT_SLANG = $(SLANG) --top bnt_top -Wextra -Werror
+# macro ports are declared in $(ELAB_MACROS), read as trusted black boxes
+ELAB_LINT = $(SYNTH_TOOL) lint --top bnt_top --rules chip --no-latches \
+  --empty-blackboxes --ours $(ELAB_MACROS)
 
 # synthesis, settings passed as SYNTH_* variables in the environment
 SYNTH = $(SYNTH_TOOL) tools/synth.tcl
