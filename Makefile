@@ -64,6 +64,7 @@ lint-%:
 	$(LINT_VERILATOR) dv/lint/bnt_top.vlt -F rtl/bnt.f $($*_PARAMS)
 	$(LINT_SLANG) -F dv/lint/slang.f -F rtl/bnt.f $($*_PARAMS)
 
+elab: ELAB_MACROS := dv/lint/macro_ports.sv
 elab:
 	$(ELAB_LINT) -F rtl/bnt.f
 

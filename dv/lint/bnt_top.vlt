@@ -1,1 +1,11 @@
 `verilator_config
+
+// package constants that only some units, builds or the testbench use
+lint_off -rule UNUSEDPARAM -file "*rtl/bnt_pkg.sv"
+
+// the status word leaves out the error address, which goes to descriptor bytes 8 to 15
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bnt_pkg.sv" -match "*function variable*'s'*"
+
+// the sequencer takes the common unit parameters and the resident job flow needs neither
+lint_off -rule UNUSEDPARAM -file "*rtl/seq/bnt_seq.sv" -match "*'LANES'*"
+lint_off -rule UNUSEDPARAM -file "*rtl/seq/bnt_seq.sv" -match "*'LOG_ONCHIP'*"
