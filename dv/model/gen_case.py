@@ -20,6 +20,7 @@ A case is a JSON object:
              "pattern" (default), "set": [[index, value], ...]}; a value is
              "zero", "one", "pm1", "p", "p+1", "high" (bit FIELD_W set),
              "max" (all 256 bits set), "rmod", "mont_pm1" or a hex number
+  expect_equal  pairs of buffers the model must leave equal (a check of the case)
   steps      list of objects with key "op":
     jobs      {"jobs": [job, ...], "wait": true}: write the descriptors at the
               next ring slots and RING_HEAD, then wait and check
@@ -44,9 +45,10 @@ A case is a JSON object:
 A job is {"type": "forward" | "inverse" | "pointwise" | "reserved",
 "log_n", "layout", "coset", "irq", "src", "dst", "src2" (buffer names or
 hex), "src_offset", "dst_offset", "src2_offset" (bytes added),
-"root": "primitive" | "inverse" | "half" | "double" | "one" | "plus_p" |
-"high" | hex, "root_power" (odd power of the primitive root),
-"coset_gen": "gen" | "inverse" | "plus_p" | "high" | hex,
+"root": "primitive" | "inverse" | "half" (its square) | "double" (a
+root of order 2N) | "one" | "plus_p" (P added) | "high" (bit FIELD_W set) |
+"top" (bit 255 set) | "max" | hex, "root_power" (odd power of the primitive root),
+"coset_gen": "gen" | "inverse" | "plus_p" | "high" | "max" | "zero" | hex,
 "ctrl_reserved": hex, "reserved_fill": byte, "expect": outcome name}.
 Expected values come from bnt_model only; "expect" is a sanity check of
 the case itself and stops generation when the model disagrees.
@@ -195,7 +197,9 @@ class Generator:
     def root_value(self, job, n):
         fld = self.fld
         spec = job.get("root", "inverse" if job.get("type") == "inverse" else "primitive")
-        if isinstance(spec, str) and spec in ("primitive", "inverse", "half", "double", "one", "plus_p", "high"):
+        if spec == "max":
+            return bm.SLOT_MASK
+        if isinstance(spec, str) and spec in ("primitive", "inverse", "half", "double", "one", "plus_p", "high", "top"):
             w = pow(fld.root_of_unity(n), job.get("root_power", 1), fld.p)
             if spec == "inverse":
                 w = fld.inverse(w)
@@ -210,6 +214,8 @@ class Generator:
                 value += fld.p
             elif spec == "high":
                 value |= self.high_bit()
+            elif spec == "top":
+                value |= 1 << 255
             return value
         return hexnum(spec)
 
@@ -227,6 +233,8 @@ class Generator:
             return fld.to_mont(g) | self.high_bit()
         if spec == "zero":
             return 0
+        if spec == "max":
+            return bm.SLOT_MASK
         return hexnum(spec)
 
     def descriptor(self, job):
@@ -301,11 +309,13 @@ class Generator:
             for earlier in range(max(0, later - 2), later):
                 a = descs[earlier]
                 b = descs[later]
+                if block.bad_descriptor(a) or block.bad_descriptor(b):
+                    continue
                 length_a = bm.SLOT_BYTES * a.n
                 length_b = bm.SLOT_BYTES * b.n
                 sources = [a.src] + ([a.src2] if a.opcode == bm.OP_POINTWISE else [])
                 for source in sources:
-                    if a.log_n and b.log_n and bm.overlaps(source, length_a, b.dst, length_b) and source != b.dst:
+                    if bm.overlaps(source, length_a, b.dst, length_b):
                         raise CaseError("job %d writes the source of job %d while both can be in flight" % (later, earlier))
 
     def check_expectations(self, indices, log):
@@ -489,10 +499,17 @@ class Generator:
             self.apbw(bm.REG_CTRL, 1)
         for step in case["steps"]:
             self.run_step(step)
+        for first, second in case.get("expect_equal", []):
+            if self.read_buffer(first) != self.read_buffer(second):
+                raise CaseError("model: buffers %s and %s differ" % (first, second))
         if case.get("final_check", True):
             self.comment("every buffer")
             self.step_check({"full": True})
         self.emit("end")
+
+    def read_buffer(self, name):
+        base, n = self.buffers[name]
+        return self.block.mem.read_vector(base, n)
 
     def check_buffer_overlap(self):
         items = sorted(self.buffers.items(), key=lambda item: item[1][0])
