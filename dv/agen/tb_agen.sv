@@ -33,7 +33,7 @@ module tb_agen
   logic [2*LANES-1:0][LOG_ONCHIP-1:0] cwr_addr;
   logic [2*LANES-1:0][FIELD_W-1:0] cwr_data;
 
-  // scratchpad dma ports
+  // scratchpad dma ports, from the bench tasks or from the background traffic
   logic dwr_valid;
   logic dwr_buf;
   logic [1:0][LOG_ONCHIP-1:0] dwr_addr;
@@ -42,6 +42,27 @@ module tb_agen
   logic drd_buf;
   logic [1:0][LOG_ONCHIP-1:0] drd_addr;
   logic [1:0][FIELD_W-1:0] drd_data;
+  logic bench_dwr_valid;
+  logic bench_dwr_buf;
+  logic [1:0][LOG_ONCHIP-1:0] bench_dwr_addr;
+  logic [1:0][FIELD_W-1:0] bench_dwr_data;
+  logic bench_drd_valid;
+  logic bench_drd_buf;
+  logic [1:0][LOG_ONCHIP-1:0] bench_drd_addr;
+  logic traffic_dwr_valid;
+  logic traffic_drd_valid;
+  logic traffic_buf;
+  logic [1:0][LOG_ONCHIP-1:0] traffic_addr;
+  logic [1:0][FIELD_W-1:0] traffic_data;
+  logic computing;
+
+  assign dwr_valid = computing ? traffic_dwr_valid : bench_dwr_valid;
+  assign dwr_buf   = computing ? traffic_buf : bench_dwr_buf;
+  assign dwr_addr  = computing ? traffic_addr : bench_dwr_addr;
+  assign dwr_data  = computing ? traffic_data : bench_dwr_data;
+  assign drd_valid = computing ? traffic_drd_valid : bench_drd_valid;
+  assign drd_buf   = computing ? traffic_buf : bench_drd_buf;
+  assign drd_addr  = computing ? traffic_addr : bench_drd_addr;
 
   // twiddle reads
   logic [LANES-1:0] twr_valid;
@@ -158,37 +179,42 @@ module tb_agen
   // job image
   logic [FIELD_W-1:0] image[ELEMENTS];
   logic [FIELD_W-1:0] expected[ELEMENTS];
-  logic computing;
+  longint cycle;
   longint lane_op_count;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) lane_op_count <= 0;
-    else lane_op_count <= lane_op_count + longint'(lane_ops);
+    if (!i_rst_n) begin
+      cycle <= 0;
+      lane_op_count <= 0;
+    end else begin
+      cycle <= cycle + 1;
+      lane_op_count <= lane_op_count + longint'(lane_ops);
+    end
   end
 
   task automatic dma_write(input logic buffer, input int unsigned count);
     for (int unsigned element = 0; element < count; element += 2) begin
-      dwr_valid <= 1'b1;
-      dwr_buf <= buffer;
-      dwr_addr[0] <= LOG_ONCHIP'(element);
-      dwr_addr[1] <= LOG_ONCHIP'(element + 1);
-      dwr_data[0] <= image[element];
-      dwr_data[1] <= element + 1 < count ? image[element+1] : '0;
+      bench_dwr_valid <= 1'b1;
+      bench_dwr_buf <= buffer;
+      bench_dwr_addr[0] <= LOG_ONCHIP'(element);
+      bench_dwr_addr[1] <= LOG_ONCHIP'(element + 1);
+      bench_dwr_data[0] <= image[element];
+      bench_dwr_data[1] <= element + 1 < count ? image[element+1] : '0;
       @(posedge i_clk);
     end
-    dwr_valid <= 1'b0;
+    bench_dwr_valid <= 1'b0;
   endtask
 
   task automatic dma_check(input logic buffer, input int unsigned count, input int job,
                            inout int errors);
     for (int unsigned element = 0; element < count + 4; element += 2) begin
       if (element < count) begin
-        drd_valid <= 1'b1;
-        drd_buf <= buffer;
-        drd_addr[0] <= LOG_ONCHIP'(element);
-        drd_addr[1] <= LOG_ONCHIP'(element + 1);
+        bench_drd_valid <= 1'b1;
+        bench_drd_buf <= buffer;
+        bench_drd_addr[0] <= LOG_ONCHIP'(element);
+        bench_drd_addr[1] <= LOG_ONCHIP'(element + 1);
       end else begin
-        drd_valid <= 1'b0;
+        bench_drd_valid <= 1'b0;
       end
       @(posedge i_clk);
       // data of the read two cycles back
@@ -204,26 +230,22 @@ module tb_agen
         end
       end
     end
-    drd_valid <= 1'b0;
+    bench_drd_valid <= 1'b0;
   endtask
 
   // dma traffic on the other buffer while the compute runs, a read or a write per cycle
-  always @(posedge i_clk) begin
+  always_ff @(posedge i_clk) begin
     int unsigned choice;
     int unsigned row;
     choice = $urandom_range(3);
     row = $urandom_range(ELEMENTS / 2 - 1);
-    if (computing) begin
-      dwr_valid <= choice == 0;
-      dwr_buf <= !cmp_req.buf_sel;
-      dwr_addr[0] <= LOG_ONCHIP'(2 * row);
-      dwr_addr[1] <= LOG_ONCHIP'(2 * row + 1);
-      dwr_data <= {$urandom, $urandom};
-      drd_valid <= choice == 1;
-      drd_buf <= !cmp_req.buf_sel;
-      drd_addr[0] <= LOG_ONCHIP'(2 * row);
-      drd_addr[1] <= LOG_ONCHIP'(2 * row + 1);
-    end
+    traffic_dwr_valid <= choice == 0;
+    traffic_drd_valid <= choice == 1;
+    traffic_buf <= !cmp_req.buf_sel;
+    traffic_addr[0] <= LOG_ONCHIP'(2 * row);
+    traffic_addr[1] <= LOG_ONCHIP'(2 * row + 1);
+    traffic_data[0] <= FIELD_W'($urandom);
+    traffic_data[1] <= FIELD_W'($urandom);
   end
 
   initial begin
@@ -253,13 +275,13 @@ module tb_agen
     i_rst_n = 1'b0;
     cmp_valid = 1'b0;
     cmp_req = '0;
-    dwr_valid = 1'b0;
-    dwr_buf = 1'b0;
-    dwr_addr = '0;
-    dwr_data = '0;
-    drd_valid = 1'b0;
-    drd_buf = 1'b0;
-    drd_addr = '0;
+    bench_dwr_valid = 1'b0;
+    bench_dwr_buf = 1'b0;
+    bench_dwr_addr = '0;
+    bench_dwr_data = '0;
+    bench_drd_valid = 1'b0;
+    bench_drd_buf = 1'b0;
+    bench_drd_addr = '0;
     repeat (4) @(posedge i_clk);
     i_rst_n <= 1'b1;
     @(posedge i_clk);
@@ -311,19 +333,17 @@ module tb_agen
       @(posedge i_clk);
       while (!cmp_ready) @(posedge i_clk);
       cmp_valid <= 1'b0;
-      start = $time / 10;
+      start = cycle;
       ops   = lane_op_count;
       computing <= 1'b1;
       @(posedge i_clk);
       while (!cmp_done) begin
-        if ($time / 10 - start > JOB_TIMEOUT_CYCLES) $fatal(1, "job %0d did not finish", job);
+        if (cycle - start > longint'(JOB_TIMEOUT_CYCLES)) $fatal(1, "job %0d did not finish", job);
         @(posedge i_clk);
       end
-      cycles = $time / 10 - start;
+      cycles = cycle - start;
       computing <= 1'b0;
       @(posedge i_clk);
-      dwr_valid <= 1'b0;
-      drd_valid <= 1'b0;
       @(posedge i_clk);
       $display(
           "job %0d: log_n %0d dif %0d pre %0d post %0d skip %0d table %0d, %0d cycles, %0d lane ops",

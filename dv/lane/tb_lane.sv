@@ -90,7 +90,7 @@ module tb_lane
     if (i_rst_n && i_valid) issue_cycle[i_tag] <= cycle;
     if (i_rst_n && o_valid) begin
       checked <= checked + 1;
-      if (cycle - issue_cycle[o_tag] != LANE_LATENCY) begin
+      if (cycle - issue_cycle[o_tag] != longint'(LANE_LATENCY)) begin
         errors <= errors + 1;
         $error("vector %0d returned after %0d cycles", o_tag, cycle - issue_cycle[o_tag]);
       end
