@@ -75,7 +75,7 @@ module bnt_apb_master
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_psel && o_penable |-> i_pready)
   else begin
     protocol_errors++;
-    $error("apb: wait state on access to %h", o_paddr);
+    $error("apb: wait state on access to %h", $sampled(o_paddr));
   end
 
   a_known_read :
@@ -85,7 +85,7 @@ module bnt_apb_master
   ))
   else begin
     protocol_errors++;
-    $error("apb: unknown read data from %h", o_paddr);
+    $error("apb: unknown read data from %h", $sampled(o_paddr));
   end
 
 endmodule

@@ -384,7 +384,8 @@ module bnt_axi_mem
   else begin
     protocol_errors++;
     $error("axi: write burst addr %h len %0d size %0d burst %0d breaks the burst rules",
-           i_axi_awaddr, i_axi_awlen, i_axi_awsize, i_axi_awburst);
+           $sampled(i_axi_awaddr), $sampled(i_axi_awlen), $sampled(i_axi_awsize),
+           $sampled(i_axi_awburst));
   end
 
   a_ar_shape :
@@ -395,7 +396,8 @@ module bnt_axi_mem
   else begin
     protocol_errors++;
     $error("axi: read burst addr %h len %0d size %0d burst %0d breaks the burst rules",
-           i_axi_araddr, i_axi_arlen, i_axi_arsize, i_axi_arburst);
+           $sampled(i_axi_araddr), $sampled(i_axi_arlen), $sampled(i_axi_arsize),
+           $sampled(i_axi_arburst));
   end
 
   a_desc_fetch :
@@ -404,8 +406,8 @@ module bnt_axi_mem
       i_axi_arlen == len_t'(DESC_FETCH_BEATS - 1) && i_axi_araddr[DESC_SHIFT-1:0] == '0)
   else begin
     protocol_errors++;
-    $error("axi: descriptor fetch addr %h len %0d is not one aligned two-beat burst", i_axi_araddr,
-           i_axi_arlen);
+    $error("axi: descriptor fetch addr %h len %0d is not one aligned two-beat burst",
+           $sampled(i_axi_araddr), $sampled(i_axi_arlen));
   end
 
   a_reads_outstanding :
@@ -413,7 +415,7 @@ module bnt_axi_mem
     reads_outstanding_r <= 8'(MAX_READS_OUTSTANDING))
   else begin
     protocol_errors++;
-    $error("axi: %0d read bursts outstanding", reads_outstanding_r);
+    $error("axi: %0d read bursts outstanding", $sampled(reads_outstanding_r));
   end
 
   // write data
@@ -422,7 +424,8 @@ module bnt_axi_mem
     w_hs |-> i_axi_wstrb == STRB_ALL || (i_axi_wstrb == STRB_STATUS && i_axi_wlast && w_first_r))
   else begin
     protocol_errors++;
-    $error("axi: write strobes %h first %0d last %0d", i_axi_wstrb, w_first_r, i_axi_wlast);
+    $error("axi: write strobes %h first %0d last %0d", $sampled(i_axi_wstrb), $sampled(w_first_r),
+           $sampled(i_axi_wlast));
   end
 
   a_wlast :

@@ -206,13 +206,13 @@ module tb_top #(
   task automatic apb_write(logic [APB_ADDR_W-1:0] offset, logic [APB_DATA_W-1:0] data);
     logic slverr;
     u_apb.write(offset, data, slverr);
-    if (slverr) $display("tb: line %0d: apbw %h answered with PSLVERR", line_number, offset);
+    if (slverr) $display("tb: line %0d: apbw %h answered with PSLVERR (note)", line_number, offset);
   endtask
 
   task automatic apb_read(logic [APB_ADDR_W-1:0] offset, output logic [APB_DATA_W-1:0] data);
     logic slverr;
     u_apb.read(offset, data, slverr);
-    if (slverr) $display("tb: line %0d: apbr %h answered with PSLVERR", line_number, offset);
+    if (slverr) $display("tb: line %0d: apbr %h answered with PSLVERR (note)", line_number, offset);
   endtask
 
   task automatic apb_check(logic [APB_ADDR_W-1:0] offset, logic [APB_DATA_W-1:0] expect_value,
