@@ -127,6 +127,12 @@ def make_cases(field, width, log_onchip, rng):
     add("log_n 3, root equal to the modulus", 3, p, True)
     add("log_n 3, root modulus plus one", 3, p + 1, True, (2, 3, 0))
     add("log_n 2, root all ones", 2, (1 << width) - 1, True)
+    # congruent to a good root, so only the range check can refuse them
+    if field.mont(p - 1) + p < 1 << width:
+        add("log_n 1, minus one plus the modulus", 1, field.mont(p - 1) + p, True)
+    for n in (3, log_onchip):
+        if good(n) + p < 1 << width:
+            add(f"log_n {n}, good root plus the modulus", n, good(n) + p, True)
     if width < SLOT_W:
         add("log_n 3, bit above the field width", 3, good(3) | (1 << width), True)
         add("log_n 3, top slot bit", 3, good(3) | (1 << (SLOT_W - 1)), True)
