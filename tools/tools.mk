@@ -11,12 +11,12 @@ SIM_RUN = $(SIM_TOOL) sim --top $(1) --seed $(3) --two-state=random:$(3) --two-s
 
 # top-level runs, filled in per case by dv/run_top.py
 TOP_SIM_BUILD =
-TOP_SIM_RUN = $(SIM_TOOL) sim -F rtl/bnt.f -F dv/tb/tb.f --top tb_top \
+TOP_SIM_RUN = $(SIM_TOOL) sim -F rtl/bnt.f -f dv/tb/tb.f --top tb_top \
   --seed {seed} --two-state=random:{seed} --two-state-module bnt_top \
   --cache {build} {params} +script={script} +max_cycles={max_cycles}
 
 TOP_VLT_BUILD = $(VERILATOR) --binary --timing --assert -Wno-fatal -O2 \
-  --x-assign unique --x-initial unique -F rtl/bnt.f -F dv/tb/tb.f \
+  --x-assign unique --x-initial unique -F rtl/bnt.f -f dv/tb/tb.f \
   --top-module tb_top {params} -Mdir {build} -o Vtb_top
 TOP_VLT_RUN = {build}/Vtb_top +verilator+seed+{seed} +verilator+rand+reset+2 \
   +script={script} +max_cycles={max_cycles}
