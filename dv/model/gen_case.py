@@ -25,6 +25,8 @@ A case is a JSON object:
     jobs      {"jobs": [job, ...], "wait": true}: write the descriptors at the
               next ring slots and RING_HEAD, then wait and check
     wait      wait for the queue to drain, then check memory and registers
+    random    {"pool": [buffer, ...], "batches", "batch", "seed", "max_log_n",
+              "bad_root_rate"}: batches of random jobs over the pool
     statwait  wait for every status write the model expects, no checks
     check     check memory and registers ("full": every buffer)
     apbw      {"offset": hex, "value": hex} (the model follows the write)
@@ -285,7 +287,7 @@ class Generator:
     def step_jobs(self, step):
         block = self.block
         jobs = step["jobs"]
-        if len(jobs) >= max(block.ring_size, 1):
+        if len(self.pending) + len(jobs) >= max(block.ring_size, 1):
             raise CaseError("more jobs than the ring holds")
         indices = []
         for job in jobs:
@@ -293,10 +295,10 @@ class Generator:
             indices.append((self.place(desc), job))
             self.dirty.update(name for name, (base, n) in self.buffers.items()
                               if bm.overlaps(base, bm.SLOT_BYTES * n, desc.dst, bm.SLOT_BYTES * desc.n))
-        self.check_hazards(indices)
+        self.check_hazards(self.pending + [index for index, _ in indices])
         before = len(block.job_log)
         self.apbw(bm.REG_RING_HEAD, self.next_slot)
-        self.pending = [index for index, _ in indices]
+        self.pending += [index for index, _ in indices]
         self.check_expectations(indices, block.job_log[before:])
         if step.get("wait", True):
             self.step_wait({})
@@ -304,7 +306,7 @@ class Generator:
     def check_hazards(self, indices):
         """Reject a later job writing what an earlier job in flight reads."""
         block = self.block
-        descs = [bm.Descriptor.unpack(block.mem.read_bytes(block.desc_addr(i), bm.DESC_BYTES)) for i, _ in indices]
+        descs = [bm.Descriptor.unpack(block.mem.read_bytes(block.desc_addr(i), bm.DESC_BYTES)) for i in indices]
         for later in range(len(descs)):
             for earlier in range(max(0, later - 2), later):
                 a = descs[earlier]
@@ -328,6 +330,42 @@ class Generator:
             code = by_index[index].status & 0xF
             if code != OUTCOMES[job["expect"]]:
                 raise CaseError("job at slot %d: model gives code %d, case expects %s" % (index, code, job["expect"]))
+
+    def step_random(self, step):
+        """Batches of random jobs over a pool of buffers, redrawn when a job would write what an earlier job of the batch reads."""
+        pool = step["pool"]
+        max_log = step.get("max_log_n", self.block.max_log_n)
+        rng = random.Random(step.get("seed", 1))
+        for _ in range(step["batches"]):
+            jobs = []
+            while len(jobs) < rng.randint(1, step.get("batch", 4)):
+                kind = rng.choice(["forward", "inverse", "forward", "inverse", "pointwise"])
+                job = {
+                    "type": kind,
+                    "log_n": rng.randint(1, max_log),
+                    "layout": rng.randint(0, 1),
+                    "coset": int(rng.random() < 0.3),
+                    "src": rng.choice(pool),
+                    "src2": rng.choice(pool),
+                    "dst": rng.choice(pool),
+                    "root_power": rng.choice([1, 1, 3, 5, 7]),
+                }
+                if kind == "inverse":
+                    job["coset_gen"] = "inverse"
+                if rng.random() < step.get("bad_root_rate", 0.1):
+                    job["root"] = rng.choice(["half", "plus_p", "one"])
+                if not self.hazard_free(jobs + [job]):
+                    continue
+                jobs.append(job)
+            self.step_jobs({"jobs": jobs})
+
+    def hazard_free(self, jobs):
+        for later, job in enumerate(jobs):
+            for earlier in jobs[max(0, later - 2) : later]:
+                reads = [earlier["src"]] + ([earlier["src2"]] if earlier["type"] == "pointwise" else [])
+                if job["dst"] in reads:
+                    return False
+        return True
 
     def step_statwait(self, step):
         self.emit("statwait", self.block.status_writes, step.get("cycles", self.wait_cycles))
@@ -448,6 +486,8 @@ class Generator:
             self.step_jobs(step)
         elif op == "wait":
             self.step_wait(step)
+        elif op == "random":
+            self.step_random(step)
         elif op == "statwait":
             self.step_statwait(step)
         elif op == "check":
