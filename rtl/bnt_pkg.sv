@@ -11,7 +11,7 @@ package bnt_pkg;
   localparam int unsigned LOG_N_W = 5;
 
   // pipeline latencies, identical at every field width
-  localparam int unsigned MUL_LATENCY = 28;
+  localparam int unsigned MUL_LATENCY = 23;
   localparam int unsigned LANE_LATENCY = MUL_LATENCY + 6;
   localparam int unsigned SPAD_RD_LATENCY = 2;
   localparam int unsigned TW_RD_LATENCY = 2;

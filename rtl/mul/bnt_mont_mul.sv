@@ -20,7 +20,9 @@ module bnt_mont_mul
   localparam int unsigned PRODUCT_HI_LATENCY = PRODUCT_LATENCY + mul_add_stages(FIELD_W);
   localparam int unsigned LOW_LATENCY = mul_low_latency(FIELD_W, MODULUS);
   localparam int unsigned REDUCE_LATENCY = mul_reduce_latency(FIELD_W, MODULUS);
-  localparam int unsigned CORE_LATENCY = PRODUCT_LATENCY + LOW_LATENCY + REDUCE_LATENCY;
+  localparam int unsigned INPUT_LATENCY = 1;
+  localparam int unsigned CORE_LATENCY = INPUT_LATENCY + PRODUCT_LATENCY + LOW_LATENCY +
+      REDUCE_LATENCY;
   localparam int unsigned PAD_LATENCY = MUL_LATENCY - CORE_LATENCY;
   localparam int unsigned ROUND = mul_round_k(MODULUS);
 
@@ -33,6 +35,8 @@ module bnt_mont_mul
 
   logic [MUL_LATENCY-1:0] valid_nxt;
   logic [MUL_LATENCY-1:0] valid_r;
+  logic [FIELD_W-1:0] a_r;
+  logic [FIELD_W-1:0] b_r;
   logic [FIELD_W-1:0] product_lo;
   logic [FIELD_W-1:0] product_hi;
   logic [FIELD_W-1:0] m;
@@ -62,13 +66,20 @@ module bnt_mont_mul
       .o_data(o_tag)
   );
 
+  // Operands are registered first, so the half sums of the first split get a
+  // whole stage instead of what is left after the input delay.
+  always_ff @(posedge i_clk) begin
+    a_r <= i_a;
+    b_r <= i_b;
+  end
+
   // ma = a * b
   bnt_mul_product #(
       .FIELD_W(FIELD_W)
   ) u_product (
       .i_clk       (i_clk),
-      .i_a         (i_a),
-      .i_b         (i_b),
+      .i_a         (a_r),
+      .i_b         (b_r),
       .o_product_lo(product_lo),
       .o_product_hi(product_hi)
   );
