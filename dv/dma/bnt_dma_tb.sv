@@ -649,7 +649,7 @@ module bnt_dma_tb;
 
   // load driver
 
-  task automatic run_loads(input int unsigned count, input bit allow_faults);
+  task automatic run_loads(input int unsigned count, input bit allow_faults, input bit full_size);
     for (int k = 0; k < count; k++) begin
       load_t x;
       int unsigned n;
@@ -663,7 +663,7 @@ module bnt_dma_tb;
       target = free_targets[$urandom_range(free_targets.size()-1)];
       x.slot = 2'($urandom());
       x.target = target;
-      x.log_n = random_log_n();
+      x.log_n = full_size ? LOG_ONCHIP : random_log_n();
       x.bitrev = chance(50);
       n = 1 << x.log_n;
       x.base = alloc(32 * n);
@@ -733,7 +733,8 @@ module bnt_dma_tb;
     for (int a = 0; a < ELEMS; a++) store_mem[buffer][a] = random_wide() & FIELD_MASK;
   endtask
 
-  task automatic run_stores(input int unsigned count, input bit allow_faults);
+  task automatic run_stores(input int unsigned count, input bit allow_faults, input bit full_size,
+                            input bit check_rate);
     int unsigned buffer;
     buffer = 0;
     fill_store(buffer);
@@ -747,7 +748,7 @@ module bnt_dma_tb;
       bit fail;
       longint unsigned start;
       fail = allow_faults && chance(15);
-      log_n = (fail && chance(50)) ? LOG_ONCHIP : random_log_n();
+      log_n = (full_size || (fail && chance(50))) ? LOG_ONCHIP : random_log_n();
       n = 1 << log_n;
       base = alloc(32 * n);
       slot = 2'($urandom());
@@ -818,7 +819,7 @@ module bnt_dma_tb;
                   "stored element %0d: %h, expected %h", i, mem_slot(base + 32 * i), expected));
           end
         end
-        if (!allow_faults) begin
+        if (check_rate) begin
           $display("store of %0d beats: %0d cycles", (n + 1) / 2, cycle - start);
           if (cycle - start > (n + 1) / 2 + b_latency_max + FAST_SLACK) begin
             error("store below one beat per cycle");
@@ -937,8 +938,8 @@ module bnt_dma_tb;
     rst_n <= 1'b1;
 
     fork
-      run_loads(LOADS, 1'b1);
-      run_stores(STORES, 1'b1);
+      run_loads(LOADS, 1'b1, 1'b0);
+      run_stores(STORES, 1'b1, 1'b0, 1'b0);
       run_fetches(FETCHES);
       run_status(STATUS_WRITES);
     join
@@ -985,12 +986,22 @@ module bnt_dma_tb;
       if (cycle - start > ELEMS / 2 + FAST_LATENCY + FAST_SLACK)
         error("load below one beat per cycle");
     end
-    run_stores(1, 1'b0);
+    run_stores(1, 1'b0, 1'b1, 1'b1);
+
+    // long response latencies fill the tag pool and the write response queue
+    r_latency_min = 400;
+    r_latency_max = 500;
+    b_latency_min = 400;
+    b_latency_max = 500;
+    fork
+      run_loads(6, 1'b0, 1'b1);
+      run_stores(2, 1'b0, 1'b1, 1'b0);
+    join
 
     // reset in the middle of traffic leaves nothing behind
     fork
-      run_loads(4, 1'b0);
-      run_stores(1, 1'b0);
+      run_loads(4, 1'b0, 1'b0);
+      run_stores(1, 1'b0, 1'b0, 1'b0);
     join_none
     repeat (100) @(posedge clk);
     disable fork;
@@ -1010,8 +1021,8 @@ module bnt_dma_tb;
     b_latency_min = 1;
     b_latency_max = 40;
     fork
-      run_loads(20, 1'b1);
-      run_stores(10, 1'b1);
+      run_loads(20, 1'b1, 1'b0);
+      run_stores(10, 1'b1, 1'b0, 1'b0);
     join
 
     if (loads_checked_data == 0 || loads_nc == 0 || loads_err == 0 || stores_err == 0) begin
