@@ -58,6 +58,13 @@ module bnt_top
   localparam int unsigned TAG_W = 2 * LOG_ONCHIP + 1;
   localparam int unsigned PORTS = 2 * LANES;
 
+  // handshake outputs before the reset gate
+  logic                                         axi_awvalid;
+  logic                                         axi_wvalid;
+  logic                                         axi_bready;
+  logic                                         axi_arvalid;
+  logic                                         axi_rready;
+
   // registers
   logic                                         enable;
   logic                                         csr_abort;
