@@ -32,7 +32,7 @@ package bnt_dma_pkg;
 
   // beats of a vector of 2^log_n elements, two elements a beat
   function automatic logic [INDEX_W:0] vector_beats(input logic [LOG_N_W-1:0] log_n);
-    return (log_n == '0) ? (INDEX_W + 1)'(1) : (INDEX_W + 1)'(1) << (log_n - 1'b1);
+    return (log_n == '0) ? (INDEX_W + 1)'(1'b1) : (INDEX_W + 1)'(1'b1) << (log_n - 1'b1);
   endfunction
 
   // bit reversal of the low log_n bits of an index
@@ -40,7 +40,7 @@ package bnt_dma_pkg;
                                                         input logic [LOG_N_W-1:0] log_n);
     logic [MAX_LOG_N_LIMIT-1:0] r;
     r = '0;
-    for (int i = 0; i < MAX_LOG_N_LIMIT; i++) begin
+    for (int unsigned i = 0; i < MAX_LOG_N_LIMIT; i++) begin
       r[i] = x[MAX_LOG_N_LIMIT-1-i];
     end
     return r >> (LOG_N_W'(MAX_LOG_N_LIMIT) - log_n);

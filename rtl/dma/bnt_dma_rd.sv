@@ -166,8 +166,8 @@ module bnt_dma_rd
   always_comb begin
     free_tag = '0;
     free_any = 1'b0;
-    for (int t = DATA_TAGS - 1; t >= 0; t--) begin
-      if (tag_free_r[t]) begin
+    for (int unsigned t = 0; t < DATA_TAGS; t++) begin
+      if (tag_free_r[t] && !free_any) begin
         free_tag = AXI_ID_W'(t);
         free_any = 1'b1;
       end
@@ -305,7 +305,7 @@ module bnt_dma_rd
   assign lookup_elem = tag_elem_r[beat_id_r] + ELEM_W'({tag_count_r[beat_id_r], 1'b0});
 
   always_comb begin
-    for (int e = 0; e < BEAT_ELEMS; e++) begin
+    for (int unsigned e = 0; e < BEAT_ELEMS; e++) begin
       logic [ELEM_W-1:0] index;
       index = lookup_elem | ELEM_W'(e);
       if (lookup_bitrev) begin
@@ -313,7 +313,7 @@ module bnt_dma_rd
       end else begin
         lookup_addr[e] = index;
       end
-      for (int c = 0; c < CHUNKS; c++) begin
+      for (int unsigned c = 0; c < CHUNKS; c++) begin
         lookup_gt[e][c] = beat_data_r[e*SLOT_W+c*CHUNK_W+:CHUNK_W] > MODULUS[c*CHUNK_W+:CHUNK_W];
         lookup_eq[e][c] = beat_data_r[e*SLOT_W+c*CHUNK_W+:CHUNK_W] == MODULUS[c*CHUNK_W+:CHUNK_W];
       end
@@ -335,7 +335,7 @@ module bnt_dma_rd
       wr_twiddle_r <= lookup_twiddle;
       wr_buf_r     <= lookup_buf;
       wr_addr_r    <= lookup_addr;
-      for (int e = 0; e < BEAT_ELEMS; e++) begin
+      for (int unsigned e = 0; e < BEAT_ELEMS; e++) begin
         wr_data_r[e] <= beat_data_r[e*SLOT_W+:FIELD_W];
       end
       check_ok_r   <= beat_ok;
@@ -359,10 +359,10 @@ module bnt_dma_rd
   // A slot with a bit at or above FIELD_W set is at least 2^FIELD_W, which exceeds MODULUS,
   // so the single 256-bit comparison also covers the zero-padding rule.
   always_comb begin
-    for (int e = 0; e < BEAT_ELEMS; e++) begin
+    for (int unsigned e = 0; e < BEAT_ELEMS; e++) begin
       logic ge;
       ge = 1'b1;
-      for (int c = 0; c < CHUNKS; c++) begin
+      for (int unsigned c = 0; c < CHUNKS; c++) begin
         ge = check_gt_r[e][c] || (check_eq_r[e][c] && ge);
       end
       check_nc[e] = ge;
@@ -370,7 +370,7 @@ module bnt_dma_rd
   end
 
   assign check_offends = check_valid_r && check_ok_r && (|check_nc);
-  assign check_index   = check_nc[0] ? check_elem_r : (check_elem_r | ELEM_W'(1));
+  assign check_index   = check_nc[0] ? check_elem_r : (check_elem_r | ELEM_W'(1'b1));
 
   // load contexts
 
@@ -388,7 +388,7 @@ module bnt_dma_rd
       load_head_r        <= '0;
       load_tail_r        <= '0;
     end else begin
-      for (int l = 0; l < LOADS; l++) begin
+      for (int unsigned l = 0; l < LOADS; l++) begin
         load_outstanding_r[l] <= load_outstanding_r[l]
             + OUTSTANDING_W'(issue_data && (gen_load_r == LOAD_W'(l)))
             - OUTSTANDING_W'(check_valid_r && check_last_r && (check_load_r == LOAD_W'(l)));

@@ -249,7 +249,7 @@ module bnt_dma_wr
   assign o_sp_rd_valid = read_issue;
   assign o_sp_rd_buf = store_buf_r;
   always_comb begin
-    for (int e = 0; e < BEAT_ELEMS; e++) begin
+    for (int unsigned e = 0; e < BEAT_ELEMS; e++) begin
       o_sp_rd_addr[e] = {read_beat_r[BEAT_W-2:0], 1'(e)};
     end
   end
@@ -283,7 +283,7 @@ module bnt_dma_wr
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (skid_push),
-      .i_data (i_sp_rd_data),
+      .i_data ({i_sp_rd_data[1], i_sp_rd_data[0]}),
       .i_pop  (skid_pop),
       .o_data (skid_data),
       .o_empty(skid_empty),
@@ -313,7 +313,7 @@ module bnt_dma_wr
 
   always_comb begin
     data_beat = '0;
-    for (int e = 0; e < BEAT_ELEMS; e++) begin
+    for (int unsigned e = 0; e < BEAT_ELEMS; e++) begin
       data_beat[e*SLOT_W+:FIELD_W] = skid_data[e*FIELD_W+:FIELD_W];
     end
   end
