@@ -270,7 +270,7 @@ module bnt_twiddle
               issue_tag.check = !factor_phase_r && round_r == rounds_r - 1'b1;
             end else begin
               // the last factor round needs no further power
-              issue_opa = factor_phase_r ? OPA_START : OPA_ONE;
+              issue_opa = OPA_START;
               k_nxt = k_r + 1'b1;
               if (k_r + 1'b1 == round_bit_r) begin
                 k_nxt = '0;
@@ -299,6 +299,8 @@ module bnt_twiddle
         copy_dst_nxt = ENTRY_W'(1'b1);
         copy_src_nxt = top_bit;
         copy_stride_nxt = top_bit;
+        // The check square opens the last round, so its result is in bad_r once the drain
+        // has waited out the round's later products.
         if (issue_ready) begin
           if (bad_r) state_nxt = TW_DONE;
           else if (top_r != '0) state_nxt = TW_COPY;
