@@ -49,6 +49,7 @@ module bnt_seq
   localparam int unsigned ORDER_W = JOB_ID_W + 1;
   localparam logic [255:0] MONT_ONE = r_mod_p(MODULUS, FIELD_W);
   localparam logic [MAX_LOG_N_LIMIT:0][255:0] NINV = ninv_table(MODULUS, FIELD_W);
+  localparam int unsigned SIZE_W = $clog2(LOG_ONCHIP + 1);
 
   // per-slot job fields kept after the hand-off
   typedef struct packed {
@@ -417,7 +418,7 @@ module bnt_seq
       tw_req_r.stage_buf <= claim_coset_job ? 1'b0 : tw_first_free;
       tw_req_r.factor_en <= claim_coset_job;
       tw_req_r.factor_buf <= claim_coset_job ? 1'b1 : tw_first_free;
-      tw_req_r.factor_start <= claim_opcode_r == OP_FORWARD ? MONT_ONE : NINV[claim_log_n_r];
+      tw_req_r.factor_start <= claim_opcode_r == OP_FORWARD ? MONT_ONE : NINV[claim_log_n_r[SIZE_W-1:0]];
       tw_req_r.factor_step <= claim_gen_r;
       tw_req_r.factor_bitrev <= claim_opcode_r == OP_FORWARD && !claim_layout_r;
     end
@@ -507,7 +508,7 @@ module bnt_seq
       cmp_req_r.post_scale <= job_r[cmp_slot].opcode == OP_INVERSE;
       cmp_req_r.skip_stages <= job_r[cmp_slot].opcode == OP_POINTWISE;
       cmp_req_r.scale_table <= job_r[cmp_slot].opcode == OP_POINTWISE || job_r[cmp_slot].coset;
-      cmp_req_r.scale_const <= NINV[job_r[cmp_slot].log_n];
+      cmp_req_r.scale_const <= NINV[job_r[cmp_slot].log_n[SIZE_W-1:0]];
       cmp_req_r.stage_buf <= stage_buf_r[cmp_slot];
       cmp_req_r.factor_buf <= factor_buf_r[cmp_slot];
     end
