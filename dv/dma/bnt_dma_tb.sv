@@ -339,7 +339,7 @@ module bnt_dma_tb;
     return chance(50) ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
   endfunction
 
-  // A region starts at a random beat of a page, so bursts meet 4 KiB boundaries at every offset.
+  // a region starts at a random beat of a page, so bursts meet 4 KiB boundaries at every offset.
   function automatic logic [AXI_ADDR_W-1:0] alloc(input longint unsigned bytes);
     logic [AXI_ADDR_W-1:0] base;
     base = next_region + 64 * $urandom_range(63);

@@ -10,7 +10,7 @@ package bnt_dma_pkg;
   localparam int unsigned BEAT_SHIFT = $clog2(AXI_BEAT_BYTES);
   localparam int unsigned PAGE_SHIFT = $clog2(PAGE_BYTES);
 
-  // Address of an element of a vector. Every burst address and error address is formed here,
+  // address of an element of a vector. Every burst address and error address is formed here,
   // so a strided tile mode only has to change this function.
   function automatic logic [AXI_ADDR_W-1:0] elem_addr(input logic [AXI_ADDR_W-1:0] base,
                                                       input logic [INDEX_W:0] elem);

@@ -356,7 +356,7 @@ module bnt_dma_rd
   assign o_tw_wr_addr  = wr_addr_r;
   assign o_tw_wr_data  = wr_data_r;
 
-  // A slot with a bit at or above FIELD_W set is at least 2^FIELD_W, which exceeds MODULUS,
+  // a slot with a bit at or above FIELD_W set is at least 2^FIELD_W, which exceeds MODULUS,
   // so the single 256-bit comparison also covers the zero-padding rule.
   always_comb begin
     for (int unsigned e = 0; e < BEAT_ELEMS; e++) begin
@@ -444,7 +444,7 @@ module bnt_dma_rd
     end
   end
 
-  // The error address is added in a second stage, off the context multiplexer.
+  // the error address is added in a second stage, off the context multiplexer.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       retire_valid_r    <= 1'b0;

@@ -167,7 +167,7 @@ module bnt_dma_wr
   assign gen_len = burst_beats(gen_addr[PAGE_SHIFT-1:BEAT_SHIFT], gen_remaining);
   assign gen_last = ((INDEX_W + 1)'(gen_len) == gen_remaining);
 
-  // After a write error the remaining bursts still pass through the queue as skipped bursts,
+  // after a write error the remaining bursts still pass through the queue as skipped bursts,
   // so their scratchpad data is drained without a write address.
   assign aw_free = !aw_valid_r || i_axi_awready;
   assign issue_status = i_swr_valid && !status_busy_r && aw_free && !queue_full;
