@@ -6,8 +6,9 @@ VERILATOR ?= verilator
 SLANG ?= slang
 
 # unit benches
-# $(call SIM_RUN,top,module with a random start state,seed) followed by files, -G and plusargs
-SIM_RUN = $(SIM_TOOL) sim --top $(1) --seed $(3) --two-state=random:$(3) --two-state-module $(2)
+# $(call SIM_RUN,top,modules with a random start state,seed) followed by files, -G and plusargs
+SIM_RUN = $(SIM_TOOL) sim --top $(1) --seed $(3) --two-state=random:$(3) \
+  $(foreach module,$(2),--two-state-module $(module))
 
 # top-level runs, filled in per case by dv/run_top.py
 TOP_SIM_BUILD =
