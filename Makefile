@@ -23,8 +23,7 @@ MUL_MODULUS_32 := 0x7f000001
 MUL_MODULUS_64 := 0x7ffffff900000001
 MUL_MODULUS_256 := 0x73eda753299d7d483339d80809a1d80553bda402fffe5bfeffffffff00000001
 MUL_FILES := rtl/bnt_pkg.sv -F rtl/mont_mul.f dv/mul/bnt_mont_mul_tb.sv
-LANE_FILES := rtl/bnt_pkg.sv -F rtl/mont_mul.f rtl/lane/bnt_lane_delay.sv \
-  rtl/lane/bnt_lane_addsub.sv rtl/lane/bnt_lane.sv dv/lane/tb_lane.sv
+LANE_FILES := rtl/bnt_pkg.sv -F rtl/mont_mul.f -F rtl/datapath.f dv/lane/tb_lane.sv
 
 # top-level cases, all when empty, and those run under Verilator as well
 TOP_CASES ?=
@@ -74,7 +73,7 @@ test: test-model test-units test-top
 test-model:
 	$(PYTHON) -m pytest -q dv/model
 
-test-units: test-mul test-lane
+test-units: test-mul test-lane test-twiddle test-agen test-dma
 
 test-mul: $(addprefix test-mul-,$(MUL_WIDTHS))
 
@@ -97,6 +96,50 @@ test-lane-%:
 	  +vectors=$(BUILD)/lane/$*/vectors.txt +seed=$(SEED) \
 	  > $(BUILD)/lane/$*/sim.log 2>&1 || (tail -20 $(BUILD)/lane/$*/sim.log; false)
 	grep -E '^lane test passed, [1-9][0-9]* vectors' $(BUILD)/lane/$*/sim.log
+
+# twiddle unit: width and scratchpad size
+TWIDDLE_BUILDS := 16-6 32-8 64-4 256-12
+test-twiddle: $(addprefix test-twiddle-,$(TWIDDLE_BUILDS))
+
+test-twiddle-%:
+	mkdir -p $(BUILD)/twiddle/$*
+	$(eval width := $(word 1,$(subst -, ,$*)))
+	$(PYTHON) dv/twiddle/twiddle_model.py --field-w $(width) --modulus $(MUL_MODULUS_$(width)) \
+	  --log-onchip $(word 2,$(subst -, ,$*)) --seed $(SEED) --out $(BUILD)/twiddle/$*
+	$(call SIM_RUN,bnt_twiddle_tb,bnt_twiddle,$(SEED)) rtl/bnt_pkg.sv -F rtl/mont_mul.f \
+	  -F rtl/datapath.f -F rtl/twiddle.f dv/twiddle/bnt_twiddle_tb.sv \
+	  -GFIELD_W=$(width) "-GMODULUS=256'h$(subst 0x,,$(MUL_MODULUS_$(width)))" \
+	  -GLOG_ONCHIP=$(word 2,$(subst -, ,$*)) +dir=$(BUILD)/twiddle/$* \
+	  > $(BUILD)/twiddle/$*/sim.log 2>&1 || (tail -20 $(BUILD)/twiddle/$*/sim.log; false)
+	grep -E '^twiddle: [1-9][0-9]* passed, 0 failed$$' $(BUILD)/twiddle/$*/sim.log
+
+# address generator, scratchpad and lanes: lanes, width, scratchpad size
+AGEN_BUILDS := 1-16-6 2-32-6 4-16-6 4-256-5
+test-agen: $(addprefix test-agen-,$(AGEN_BUILDS))
+
+test-agen-%:
+	mkdir -p $(BUILD)/agen/$*
+	$(eval words := $(subst -, ,$*))
+	$(PYTHON) dv/agen/agen_vectors.py --width $(word 2,$(words)) \
+	  --modulus $(MUL_MODULUS_$(word 2,$(words))) \
+	  --log-n $(shell seq 1 $(word 3,$(words))) --seed $(SEED) --out $(BUILD)/agen/$*/jobs.txt
+	$(call SIM_RUN,tb_agen,bnt_agen bnt_spad bnt_lane,$(SEED)) -F dv/agen/tb_agen.f \
+	  -GLANES=$(word 1,$(words)) -GFIELD_W=$(word 2,$(words)) -GLOG_ONCHIP=$(word 3,$(words)) \
+	  "-GMODULUS=256'h$(subst 0x,,$(MUL_MODULUS_$(word 2,$(words))))" \
+	  +jobs=$(BUILD)/agen/$*/jobs.txt +seed=$(SEED) \
+	  > $(BUILD)/agen/$*/sim.log 2>&1 || (tail -20 $(BUILD)/agen/$*/sim.log; false)
+	grep -E '^agen test passed: [1-9][0-9]* jobs' $(BUILD)/agen/$*/sim.log
+
+# dma: field width
+DMA_WIDTHS := 16 256
+test-dma: $(addprefix test-dma-,$(DMA_WIDTHS))
+
+test-dma-%:
+	mkdir -p $(BUILD)/dma/$*
+	$(call SIM_RUN,bnt_dma_tb,bnt_dma_rd bnt_dma_wr,$(SEED)) -F dv/dma/tb.f \
+	  -GFIELD_W=$* "-GMODULUS=256'h$(subst 0x,,$(MUL_MODULUS_$*))" \
+	  > $(BUILD)/dma/$*/sim.log 2>&1 || (tail -20 $(BUILD)/dma/$*/sim.log; false)
+	grep -E '^dma test passed, [1-9][0-9]* loads' $(BUILD)/dma/$*/sim.log
 
 test-top:
 	$(PYTHON) dv/run_top.py --out $(BUILD)/top --jobs $(JOBS) --seed $(SEED) \

@@ -24,8 +24,7 @@ HEADING = ("# Deliberate test bugs. Each row is one fault planted in a copy of t
 FIELDS = ["id", "unit", "file", "line", "operator", "old", "new", "test"]
 
 MUL_FILES = ["rtl/bnt_pkg.sv", "-F", "rtl/mont_mul.f"]
-LANE_FILES = MUL_FILES + ["rtl/lane/bnt_lane_delay.sv", "rtl/lane/bnt_lane_addsub.sv",
-                          "rtl/lane/bnt_lane.sv"]
+LANE_FILES = MUL_FILES + ["-F", "rtl/datapath.f"]
 TOP_FILES = ["-F", "rtl/bnt.f"]
 
 # unit: (kind, files drawn from, default test, top and files of the build check)
