@@ -17,7 +17,7 @@ A case is a JSON object:
   wait_cycles  time-out of every wait (default 400000)
   final_check  check every buffer and descriptor before the end (default true)
   buffers    name -> {"addr": hex, "n": elements, "fill": "random" | "corners" |
-             "pattern" (default), "set": [[index, value], ...]}; a value is
+             "edge" (product operands in two halves) | "pattern" (default), "set": [[index, value], ...]}; a value is
              "zero", "one", "pm1", "p", "p+1", "high" (bit FIELD_W set),
              "max" (all 256 bits set), "rmod", "mont_pm1" or a hex number
   expect_equal  pairs of buffers the model must leave equal (a check of the case)
@@ -170,6 +170,8 @@ class Generator:
         elif kind == "corners":
             cycle = [0, 1, p - 1, self.fld.r_mod, p - self.fld.r_mod]
             values = [cycle[i % len(cycle)] for i in range(n)]
+        elif kind == "edge":
+            values = self.edge_pairs(n // 2)
         elif kind == "pattern":
             values = [pattern_slot(addr + bm.SLOT_BYTES * i) for i in range(n)]
         else:
@@ -180,6 +182,25 @@ class Generator:
         self.block.mem.write_vector(addr, values)
         for base in bm.beats_of(addr, bm.SLOT_BYTES * n):
             self.preload_beat(base)
+
+    def edge_pairs(self, count):
+        """Operands x (first half) and y (second half) whose Montgomery sum (x*y + m*p) / R lands just below p, or just above it."""
+        fld = self.fld
+        p = fld.p
+        q = -pow(p, -1, fld.radix) % fld.radix
+        xs = []
+        ys = []
+        while len(xs) < count:
+            below = len(xs) % 2 == 0
+            target = p - 1 - self.rng.randrange(4) if below else self.rng.randrange(4)
+            x = self.rng.randrange(1, p)
+            y = target * fld.radix * pow(x, -1, p) % p
+            m = x * y * q % fld.radix
+            total = (x * y + m * p) // fld.radix
+            if (total < p) == below:
+                xs.append(x)
+                ys.append(y)
+        return xs + ys
 
     def preload_beat(self, base):
         if base in self.preloaded:
