@@ -31,13 +31,13 @@ TOP_FILES = ["-F", "rtl/bnt.f"]
 UNITS = {
     "mul": ("datapath", ["rtl/mul/*.sv"], "test-mul", ("bnt_mont_mul", MUL_FILES)),
     "lane": ("datapath", ["rtl/lane/*.sv"], "test-lane", ("bnt_lane", LANE_FILES)),
-    "twiddle": ("datapath", ["rtl/twiddle/*.sv"], "test-top", ("bnt_top", TOP_FILES)),
-    "spad": ("datapath", ["rtl/spad/*.sv"], "test-top", ("bnt_top", TOP_FILES)),
+    "twiddle": ("datapath", ["rtl/twiddle/*.sv"], "test-twiddle", ("bnt_top", TOP_FILES)),
+    "spad": ("datapath", ["rtl/spad/*.sv"], "test-agen", ("bnt_top", TOP_FILES)),
     "csr": ("control", ["rtl/csr/*.sv"], "test-top", ("bnt_top", TOP_FILES)),
     "cmd_queue": ("control", ["rtl/cmdq/*.sv"], "test-top", ("bnt_top", TOP_FILES)),
     "seq": ("control", ["rtl/seq/*.sv"], "test-top", ("bnt_top", TOP_FILES)),
-    "agen": ("control", ["rtl/agen/*.sv"], "test-top", ("bnt_top", TOP_FILES)),
-    "dma": ("control", ["rtl/dma/*.sv"], "test-top", ("bnt_top", TOP_FILES)),
+    "agen": ("control", ["rtl/agen/*.sv"], "test-agen", ("bnt_top", TOP_FILES)),
+    "dma": ("control", ["rtl/dma/*.sv"], "test-dma", ("bnt_top", TOP_FILES)),
 }
 
 # lines that belong to declarations, assertions or simulation only
@@ -104,10 +104,19 @@ def op_stuck_valid(code):
 
 
 def op_drop_term(code):
-    match = re.search(r"\s*(&&|\|\|)\s*!?[\w.]+(\[[^\]]*\])?", code)
+    """Remove the operand after the first && or ||, up to the next one at its level."""
+    match = re.search(r"\s*(&&|\|\|)\s*", code)
     if not match:
         return None
-    return code[:match.start()] + code[match.end():]
+    depth = 0
+    for index in range(match.end(), len(code)):
+        depth += {"(": 1, "[": 1, "{": 1, ")": -1, "]": -1, "}": -1}.get(code[index], 0)
+        rest = code[index:]
+        if depth < 0 or (depth == 0 and (rest[:2] in ("&&", "||") or rest[0] in ";?,")):
+            if rest[0] in ");,":
+                return code[:match.start()] + rest
+            return code[:match.start()] + " " + rest
+    return None
 
 
 def op_swap_logic(code):
