@@ -125,22 +125,33 @@ module bnt_twiddle_tb;
     dwr_data <= '0;
   endtask
 
-  // fill a buffer with random words through the dma port
-  task automatic scribble(input bit buffer);
+  function automatic logic [FIELD_W-1:0] random_word();
     logic [FIELD_W-1:0] word;
+    word = '0;
+    for (int bit_index = 0; bit_index < FIELD_W; bit_index += 32) begin
+      word = (word << 32) | FIELD_W'($urandom());
+    end
+    return word;
+  endfunction
+
+  // one dma beat of two entries, which differ in bit 0 and so sit in two banks
+  task automatic dma_write(input bit buffer, input int unsigned entry);
+    logic [FIELD_W-1:0] word;
+    dwr_valid <= 1'b1;
+    dwr_buf   <= buffer;
+    for (int port = 0; port < 2; port++) begin
+      word = random_word();
+      dwr_addr[port] <= LOG_ONCHIP'(entry + port);
+      dwr_data[port] <= word;
+      expect_data[buffer][entry+port]  = word;
+      expect_known[buffer][entry+port] = 1'b1;
+    end
+  endtask
+
+  task automatic scribble(input bit buffer);
     for (int unsigned entry = 0; entry < ENTRIES; entry += 2) begin
       @(posedge clk);
-      dwr_valid <= 1'b1;
-      dwr_buf   <= buffer;
-      for (int port = 0; port < 2; port++) begin
-        for (int bit_index = 0; bit_index < FIELD_W; bit_index += 32) begin
-          word = (word << 32) | FIELD_W'($urandom());
-        end
-        dwr_addr[port] <= LOG_ONCHIP'(entry + port);
-        dwr_data[port] <= word;
-        expect_data[buffer][entry+port]  = word;
-        expect_known[buffer][entry+port] = 1'b1;
-      end
+      dma_write(buffer, entry);
     end
     @(posedge clk);
     dwr_valid <= 1'b0;
@@ -176,116 +187,107 @@ module bnt_twiddle_tb;
     end
   endtask
 
-  task automatic run_case(input int unsigned index);
+  function automatic tw_req_t request_of(input int unsigned index);
     logic [31:0] control;
-    int unsigned log_n;
-    int unsigned table_bits;
-    bit stage_buf;
-    bit factor_en;
-    bit factor_buf;
-    bit expect_bad;
-    int unsigned mismatches_before;
-    int unsigned compared_before;
-    int unsigned done_before;
-    longint unsigned start_cycle;
-    longint unsigned build_cycles;
-    bit read_during_build;
-    bit ok;
-
     control = control_mem[index];
-    log_n = 32'(control[6:2]);
-    stage_buf = control[7];
-    factor_en = control[8];
-    factor_buf = control[9];
-    expect_bad = control[11];
-    table_bits = log_n > LOG_ONCHIP ? LOG_ONCHIP : log_n;
-    ok = 1'b1;
-    mismatches_before = mismatches;
-
-    scribble(stage_buf);
-    if (factor_en) scribble(factor_buf);
-
-    // the build may write anywhere in its own buffers
-    for (int entry = 0; entry < ENTRIES; entry++) begin
-      expect_known[stage_buf][entry] = 1'b0;
-      if (factor_en) expect_known[factor_buf][entry] = 1'b0;
-    end
-
-    repeat ($urandom_range(0, 3)) @(posedge clk);
-    req <= '{
+    return
+    '{
         slot: control[1:0],
         root: root_mem[index],
-        log_n: LOG_N_W'(log_n),
-        stage_buf: stage_buf,
-        factor_en: factor_en,
-        factor_buf: factor_buf,
+        log_n: control[6:2],
+        stage_buf: control[7],
+        factor_en: control[8],
+        factor_buf: control[9],
         factor_start: start_mem[index],
         factor_step: step_mem[index],
         factor_bitrev: control[10]
-    };
-    req_valid <= 1'b1;
-    do @(posedge clk); while (!req_ready);
-    start_cycle = cycle;
-    done_before = done_count;
-    req_valid <= 1'b0;
-    req <= '0;
-    read_during_build = !(factor_en && factor_buf != stage_buf);
+    }
+    ;
+  endfunction
 
+  function automatic int unsigned table_bits_of(input int unsigned index);
+    int unsigned log_n;
+    log_n = 32'(control_mem[index][6:2]);
+    return log_n > LOG_ONCHIP ? LOG_ONCHIP : log_n;
+  endfunction
+
+  // the build may write anywhere in its own buffers
+  task automatic forget_targets(input int unsigned index);
+    tw_req_t request;
+    request = request_of(index);
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      expect_known[request.stage_buf][entry] = 1'b0;
+      if (request.factor_en) expect_known[request.factor_buf][entry] = 1'b0;
+    end
+  endtask
+
+  // entries outside the tables keep what the dma wrote
+  task automatic expect_tables(input int unsigned index);
+    tw_req_t request;
+    int unsigned size;
+    request = request_of(index);
+    size = 1 << table_bits_of(index);
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      if (entry >= 1 && entry < size) begin
+        expect_data[request.stage_buf][entry] = stage_mem[index*ENTRIES+entry][FIELD_W-1:0];
+      end
+      expect_known[request.stage_buf][entry] = 1'b1;
+      if (request.factor_en) begin
+        if (entry < size) begin
+          expect_data[request.factor_buf][entry] = factor_mem[index*ENTRIES+entry][FIELD_W-1:0];
+        end
+        expect_known[request.factor_buf][entry] = 1'b1;
+      end
+    end
+  endtask
+
+  // every entry of a buffer must be known and compared
+  task automatic check_buffer(input bit buffer, inout bit ok);
+    int unsigned compared_before;
+    compared_before = compared;
+    read_buffer(buffer, 1'b0);
+    if (compared - compared_before != ENTRIES) begin
+      $display("twiddle: buffer %0d: %0d entries compared", buffer, compared - compared_before);
+      ok = 1'b0;
+    end
+  endtask
+
+  typedef enum {
+    OTHER_IDLE,
+    OTHER_READ,
+    OTHER_WRITE
+  } other_use_e;
+
+  task automatic wait_done(input int unsigned index, input bit other_buf,
+                           input other_use_e other_use, output longint unsigned build_cycles,
+                           inout bit ok);
+    longint unsigned start_cycle;
+    bit expect_bad;
+    start_cycle = cycle;
+    expect_bad  = control_mem[index][11];
     while (!done_valid && cycle - start_cycle < 64'(BUILD_LIMIT)) begin
-      if (read_during_build) read_other(!stage_buf);
+      if (other_use == OTHER_WRITE) dma_write(other_buf, 2 * $urandom_range(0, ENTRIES / 2 - 1));
+      else if (other_use == OTHER_READ) read_other(other_buf);
       @(posedge clk);
     end
     build_cycles = cycle - start_cycle;
+    rd_valid  <= '0;
+    dwr_valid <= 1'b0;
     if (!done_valid) begin
       $display("twiddle: case %0d: no done within %0d cycles", index, BUILD_LIMIT);
       failed++;
       $error("twiddle: build watchdog");
       $finish;
     end
-    if (done_slot !== control[1:0] || done_bad_root !== expect_bad) begin
+    if (done_slot !== control_mem[index][1:0] || done_bad_root !== expect_bad) begin
       $display("twiddle: case %0d: done slot %0d bad_root %0b, expected slot %0d bad_root %0b",
-               index, done_slot, done_bad_root, control[1:0], expect_bad);
+               index, done_slot, done_bad_root, control_mem[index][1:0], expect_bad);
       ok = 1'b0;
     end
-    @(posedge clk);
-    rd_valid <= '0;
-    repeat (8) @(posedge clk);
-    if (done_count != done_before + 1) begin
-      $display("twiddle: case %0d: %0d done pulses", index, done_count - done_before);
-      ok = 1'b0;
-    end
-    $display("twiddle: case %0d: log_n %0d, %0d cycles from request to done", index, log_n,
-             build_cycles);
-    if (log_n == 12 && !expect_bad && !factor_en) begin
-      $display("cycles build log_n 12 stage tables: %0d", build_cycles);
-    end
-    if (log_n == 12 && !expect_bad && factor_en) begin
-      $display("cycles build log_n 12 stage and factor tables: %0d", build_cycles);
-    end
+  endtask
 
-    // entries outside the tables keep what the dma wrote
-    if (!expect_bad) begin
-      for (int entry = 0; entry < ENTRIES; entry++) begin
-        if (entry >= 1 && entry < (1 << table_bits)) begin
-          expect_data[stage_buf][entry] = stage_mem[index*ENTRIES+entry][FIELD_W-1:0];
-        end
-        expect_known[stage_buf][entry] = 1'b1;
-        if (factor_en) begin
-          if (entry < (1 << table_bits)) begin
-            expect_data[factor_buf][entry] = factor_mem[index*ENTRIES+entry][FIELD_W-1:0];
-          end
-          expect_known[factor_buf][entry] = 1'b1;
-        end
-      end
-      compared_before = compared;
-      read_buffer(stage_buf, 1'b0);
-      if (factor_en) read_buffer(factor_buf, 1'b0);
-      if (compared - compared_before != (factor_en ? 2 * ENTRIES : ENTRIES)) begin
-        $display("twiddle: case %0d: %0d entries compared", index, compared - compared_before);
-        ok = 1'b0;
-      end
-      read_buffer(stage_buf, 1'b1);
-    end
+  task automatic finish_case(input int unsigned index, input bit ok,
+                             input int unsigned mismatches_before);
     if (mismatches != mismatches_before) ok = 1'b0;
     if (ok) passed++;
     else begin
@@ -294,8 +296,112 @@ module bnt_twiddle_tb;
     end
   endtask
 
+  // Cases in one buffer read or write the other one during the build, in turn.
+  task automatic run_case(input int unsigned index);
+    tw_req_t request;
+    int unsigned log_n;
+    int unsigned mismatches_before;
+    int unsigned done_before;
+    longint unsigned build_cycles;
+    bit expect_bad;
+    other_use_e other_use;
+    bit ok;
+
+    request = request_of(index);
+    log_n = 32'(request.log_n);
+    expect_bad = control_mem[index][11];
+    if (request.factor_en) other_use = OTHER_IDLE;
+    else if (index % 2 == 1) other_use = OTHER_WRITE;
+    else other_use = OTHER_READ;
+    ok = 1'b1;
+    mismatches_before = mismatches;
+
+    scribble(request.stage_buf);
+    if (request.factor_en || other_use == OTHER_WRITE) scribble(!request.stage_buf);
+    forget_targets(index);
+
+    repeat ($urandom_range(0, 3)) @(posedge clk);
+    req <= request;
+    req_valid <= 1'b1;
+    do @(posedge clk); while (!req_ready);
+    done_before = done_count;
+    req_valid <= 1'b0;
+    req <= '0;
+    wait_done(index, !request.stage_buf, other_use, build_cycles, ok);
+    @(posedge clk);
+    repeat (8) @(posedge clk);
+    if (done_count != done_before + 1) begin
+      $display("twiddle: case %0d: %0d done pulses", index, done_count - done_before);
+      ok = 1'b0;
+    end
+    $display("twiddle: case %0d: log_n %0d, %0d cycles from request to done", index, log_n,
+             build_cycles);
+    if (log_n == 12 && !expect_bad) begin
+      $display("cycles build log_n 12 %s: %0d",
+               request.factor_en ? "stage and factor tables" : "stage tables", build_cycles);
+    end
+
+    if (!expect_bad) begin
+      expect_tables(index);
+      check_buffer(request.stage_buf, ok);
+      if (request.factor_en) check_buffer(request.factor_buf, ok);
+      read_buffer(request.stage_buf, 1'b1);
+    end
+    if (other_use == OTHER_WRITE) check_buffer(!request.stage_buf, ok);
+    finish_case(index, ok, mismatches_before);
+  endtask
+
+  // Two good builds into different buffers, the second request waiting while the first runs.
+  task automatic run_pair(input int unsigned first, input int unsigned second);
+    tw_req_t request;
+    int unsigned mismatches_before;
+    int unsigned done_before;
+    longint unsigned build_cycles;
+    bit ok;
+
+    ok = 1'b1;
+    mismatches_before = mismatches;
+    scribble(1'b0);
+    scribble(1'b1);
+    forget_targets(first);
+    forget_targets(second);
+    done_before = done_count;
+
+    req <= request_of(first);
+    req_valid <= 1'b1;
+    do @(posedge clk); while (!req_ready);
+    req <= request_of(second);
+    @(posedge clk);
+    if (req_ready) begin
+      $display("twiddle: pair %0d %0d: ready while the first build runs", first, second);
+      ok = 1'b0;
+    end
+    while (!done_valid) @(posedge clk);
+    if (done_slot !== control_mem[first][1:0]) ok = 1'b0;
+    @(posedge clk);
+    if (!req_ready) begin
+      $display("twiddle: pair %0d %0d: second request not taken after done", first, second);
+      ok = 1'b0;
+    end
+    req_valid <= 1'b0;
+    wait_done(second, 1'b0, OTHER_IDLE, build_cycles, ok);
+    repeat (8) @(posedge clk);
+    if (done_count != done_before + 2) begin
+      $display("twiddle: pair %0d %0d: %0d done pulses", first, second, done_count - done_before);
+      ok = 1'b0;
+    end
+    expect_tables(first);
+    expect_tables(second);
+    check_buffer(1'b0, ok);
+    check_buffer(1'b1, ok);
+    $display("twiddle: cases %0d and %0d back to back", first, second);
+    finish_case(second, ok, mismatches_before);
+  endtask
+
   initial begin
     string dir;
+    int pair_first;
+    int pair_second;
     cycle = 0;
     compared = 0;
     mismatches = 0;
@@ -331,9 +437,25 @@ module bnt_twiddle_tb;
 
     for (int unsigned index = 0; index < count_mem[0]; index++) run_case(index);
 
+    // the first good single-buffer builds of each buffer
+    pair_first  = -1;
+    pair_second = -1;
+    for (int index = 0; index < int'(count_mem[0]); index++) begin
+      if (!control_mem[index][11] && !control_mem[index][8]) begin
+        if (pair_first < 0) pair_first = index;
+        else if (pair_second < 0 && control_mem[index][7] != control_mem[pair_first][7]) begin
+          pair_second = index;
+        end
+      end
+    end
+    if (pair_second < 0) begin
+      $display("twiddle: no pair of builds for the back-to-back case");
+      failed++;
+    end else run_pair(pair_first, pair_second);
+
     $display("twiddle: %0d entries compared, %0d mismatches", compared, mismatches);
     $display("twiddle: %0d passed, %0d failed", passed, failed);
-    if (failed != 0 || passed != count_mem[0]) $error("twiddle: %0d cases failed", failed);
+    if (failed != 0 || passed != count_mem[0] + 1) $error("twiddle: %0d cases failed", failed);
     $finish;
   end
 

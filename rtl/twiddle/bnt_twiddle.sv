@@ -431,11 +431,12 @@ module bnt_twiddle
   end
 
   always_comb begin
-    unique case (p2_opa_r)
+    case (p2_opa_r)
       OPA_TABLE: operand_a = table_data;
       OPA_ONE:   operand_a = MONT_ONE;
       OPA_START: operand_a = req_r.factor_start[FIELD_W-1:0];
       OPA_POWER: operand_a = power_r;
+      default:   operand_a = power_r;
     endcase
     operand_b = (p2_opb_r == OPB_ONE) ? MONT_ONE : power_r;
   end
