@@ -1,0 +1,4 @@
+-F tb_agen.f
+fakeregfile_128x64.sv
+fakeregfile_64x64.sv
+fakeregfile_32x46.sv
