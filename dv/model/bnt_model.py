@@ -1,10 +1,4 @@
-"""Transaction-level reference model of the Bandoneon-NTT block.
-
-The model follows doc/interface.rst: field arithmetic of one build, the
-three job types with both layouts, the job outcomes with their priority,
-descriptor and status formats, the descriptor ring and the register file
-as seen between transactions.  Memory is a sparse dict of 64-byte beats.
-"""
+"""Transaction-level reference model of the Bandoneon-NTT block, written from doc/interface.rst."""
 
 from dataclasses import dataclass, field
 
