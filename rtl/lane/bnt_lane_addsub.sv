@@ -19,10 +19,11 @@ module bnt_lane_addsub #(
   localparam logic [FIELD_W-1:0] P = MODULUS[FIELD_W-1:0];
   localparam logic [FIELD_W-1:0] MINUS_P = ~P + FIELD_W'(1);
 
-  // x + y - P and x - y + P as carry-save pairs
+  // x + y - P and x - y + P as carry-save pairs. The carry row drops its top bit, which is
+  // zero for operands below 2^(FIELD_W-1).
   logic [FIELD_W-1:0] y_inv;
   logic [FIELD_W-1:0] sum_save;
-  logic [FIELD_W-1:0] sum_majority;
+  logic [FIELD_W-2:0] sum_majority;
   logic [FIELD_W-1:0] diff_save;
   logic [FIELD_W-2:0] diff_majority;
   logic [ADDERS-1:0][FIELD_W-1:0] operand_a;
@@ -31,7 +32,8 @@ module bnt_lane_addsub #(
 
   assign y_inv = ~i_y;
   assign sum_save = i_x ^ i_y ^ MINUS_P;
-  assign sum_majority = (i_x & i_y) | (i_x & MINUS_P) | (i_y & MINUS_P);
+  assign sum_majority = (i_x[FIELD_W-2:0] & i_y[FIELD_W-2:0]) |
+      (i_x[FIELD_W-2:0] & MINUS_P[FIELD_W-2:0]) | (i_y[FIELD_W-2:0] & MINUS_P[FIELD_W-2:0]);
   assign diff_save = i_x ^ y_inv ^ P;
   assign diff_majority = (i_x[FIELD_W-2:0] & y_inv[FIELD_W-2:0]) |
       (i_x[FIELD_W-2:0] & P[FIELD_W-2:0]) | (y_inv[FIELD_W-2:0] & P[FIELD_W-2:0]);
@@ -40,7 +42,7 @@ module bnt_lane_addsub #(
   assign operand_b[SUM] = i_y;
   assign carry_in[SUM] = 1'b0;
   assign operand_a[SUM_MINUS_P] = sum_save;
-  assign operand_b[SUM_MINUS_P] = {sum_majority[FIELD_W-2:0], 1'b0};
+  assign operand_b[SUM_MINUS_P] = {sum_majority, 1'b0};
   assign carry_in[SUM_MINUS_P] = 1'b0;
   assign operand_a[DIFF] = i_x;
   assign operand_b[DIFF] = y_inv;
@@ -48,13 +50,6 @@ module bnt_lane_addsub #(
   assign operand_a[DIFF_PLUS_P] = diff_save;
   assign operand_b[DIFF_PLUS_P] = {diff_majority, 1'b0};
   assign carry_in[DIFF_PLUS_P] = 1'b1;
-
-  // x + y - P carries out of bit FIELD_W-1 or holds bit FIELD_W in its carry row
-  logic [STAGES-2:0] sum_top_r;
-
-  always_ff @(posedge i_clk) begin
-    sum_top_r <= {sum_top_r[STAGES-3:0], sum_majority[FIELD_W-1]};
-  end
 
   // one chunk of carry-propagate add per stage, finished chunks replace operand a
   logic [ADDERS-1:0][FIELD_W-1:0] result;
@@ -120,7 +115,7 @@ module bnt_lane_addsub #(
   logic sum_ge_p;
   logic diff_negative;
 
-  assign sum_ge_p = carry_out[SUM_MINUS_P] || sum_top_r[STAGES-2];
+  assign sum_ge_p = carry_out[SUM_MINUS_P];
   assign diff_negative = !carry_out[DIFF];
 
   always_ff @(posedge i_clk) begin
