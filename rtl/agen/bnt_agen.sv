@@ -84,13 +84,13 @@ module bnt_agen
   // verilator lint_off UNUSEDSIGNAL
   function automatic logic [PASS_W-1:0] pass_count(input cmp_req_t req);
     return PASS_W'(req.pre_scale) + PASS_W'(req.post_scale) +
-        (req.skip_stages ? PASS_W'(0) : PASS_W'(req.log_n));
+        (req.skip_stages ? PASS_W'(1'b0) : PASS_W'(req.log_n));
   endfunction
 
   function automatic logic [1:0] residue3(input logic [LOG_N_W-1:0] value);
     logic [1:0] residue;
     residue = '0;
-    for (int i = 0; i < (1 << LOG_N_W); i++) begin
+    for (int unsigned i = 0; i < (1 << LOG_N_W); i++) begin
       if (value == LOG_N_W'(i)) residue = 2'(i % 3);
     end
     return residue;
@@ -99,7 +99,7 @@ module bnt_agen
   function automatic logic [ADDR_W-1:0] count_ones(input logic [ADDR_W-1:0] value);
     logic [ADDR_W-1:0] count;
     count = '0;
-    for (int i = 0; i < ADDR_W; i++) count += ADDR_W'(value[i]);
+    for (int unsigned i = 0; i < ADDR_W; i++) count += ADDR_W'(value[i]);
     return count;
   endfunction
 
@@ -110,7 +110,7 @@ module bnt_agen
     int unsigned next;
     result = '0;
     next   = 0;
-    for (int i = 0; i < ADDR_W; i++) begin
+    for (int unsigned i = 0; i < ADDR_W; i++) begin
       if (!mask[i]) begin
         result[i] = value[next];
         next++;
@@ -126,7 +126,7 @@ module bnt_agen
     int unsigned next;
     result = '0;
     next   = 0;
-    for (int i = 0; i < ADDR_W; i++) begin
+    for (int unsigned i = 0; i < ADDR_W; i++) begin
       if (!mask[i]) begin
         result[next] = value[i];
         next++;
@@ -143,6 +143,7 @@ module bnt_agen
     logic [1:0][LOG_N_W-1:0] extra;
     logic [1:0] extra_below;
     logic [1:0] lane_bits;
+    logic [1:0] lane_shared;
     logic [1:0] stage_residue;
     logic stage_pass;
 
@@ -150,27 +151,28 @@ module bnt_agen
     stage_index = pass - PASS_W'(req.pre_scale);
     stage_pass = !req.skip_stages && !(req.pre_scale && pass == '0) &&
         stage_index < PASS_W'(req.log_n);
-    stage = req.dif ? req.log_n - LOG_N_W'(1) - LOG_N_W'(stage_index) : LOG_N_W'(stage_index);
+    stage = req.dif ? req.log_n - LOG_N_W'(1'b1) - LOG_N_W'(stage_index) : LOG_N_W'(stage_index);
 
     // the extra bits take the two residues mod 3 that the pair bit leaves
     stage_residue = residue3(stage);
-    unique case (stage_residue)
-      2'd0: extra = {LOG_N_W'(2), LOG_N_W'(1)};
-      2'd1: extra = {LOG_N_W'(2), LOG_N_W'(0)};
-      default: extra = {LOG_N_W'(1), LOG_N_W'(0)};
+    case (stage_residue)
+      2'd0: extra = {LOG_N_W'(2'd2), LOG_N_W'(1'b1)};
+      2'd1: extra = {LOG_N_W'(2'd2), LOG_N_W'(1'b0)};
+      default: extra = {LOG_N_W'(1'b1), LOG_N_W'(1'b0)};
     endcase
     extra_below = {extra[1] < stage, extra[0] < stage};
 
     layout = '0;
     layout.scale = !stage_pass;
     layout.stage = stage;
-    for (int lane = 0; lane < LANES; lane++) begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
       if (stage_pass) begin
         // lane bit k sets extra bit k, and bits past LOG_LANES are zero
         lane_bits = 2'(lane);
-        if (lane_bits[0]) layout.lane_offset[lane] |= ADDR_W'(1) << extra[0];
-        if (lane_bits[1]) layout.lane_offset[lane] |= ADDR_W'(1) << extra[1];
-        layout.twiddle_source[lane] = LANE_W'(lane_bits & extra_below);
+        if (lane_bits[0]) layout.lane_offset[lane] |= ADDR_W'(1'b1) << extra[0];
+        if (lane_bits[1]) layout.lane_offset[lane] |= ADDR_W'(1'b1) << extra[1];
+        lane_shared = lane_bits & extra_below;
+        layout.twiddle_source[lane] = lane_shared[LANE_W-1:0];
       end else begin
         layout.lane_offset[lane] = ADDR_W'(lane);
         layout.twiddle_source[lane] = LANE_W'(lane);
@@ -180,7 +182,7 @@ module bnt_agen
           (stage_pass ? layout.twiddle_source[lane] == LANE_W'(lane) : req.scale_table);
       layout.mask |= layout.lane_offset[lane] & elements_mask;
     end
-    if (stage_pass) layout.pair = ADDR_W'(1) << stage;
+    if (stage_pass) layout.pair = ADDR_W'(1'b1) << stage;
     layout.mask |= layout.pair;
     layout.last_group = elements_mask >> count_ones(layout.mask);
     return layout;
@@ -196,7 +198,7 @@ module bnt_agen
 
   assign o_cmp_ready = !busy_r;
   assign accept = i_cmp_valid && o_cmp_ready;
-  assign last_pass = pass_count(req_r) - PASS_W'(1);
+  assign last_pass = pass_count(req_r) - PASS_W'(1'b1);
 
   always_ff @(posedge i_clk) begin
     if (accept) req_r <= i_cmp;
@@ -231,7 +233,7 @@ module bnt_agen
     gen_group.lane_on = gen_layout_r.lane_on;
     gen_group.twiddle_read = gen_layout_r.twiddle_read;
     gen_group.twiddle_source = gen_layout_r.twiddle_source;
-    for (int lane = 0; lane < LANES; lane++) begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
       gen_group.addr_a[lane] = base | gen_layout_r.lane_offset[lane];
       gen_group.addr_b[lane] = gen_group.addr_a[lane] | gen_layout_r.pair;
       gen_group.twiddle_addr[lane] = gen_layout_r.scale ? gen_group.addr_a[lane] :
@@ -252,10 +254,10 @@ module bnt_agen
       gen_has_prev_r <= 1'b0;
     end else if (gen_active_r && cand_load) begin
       if (gen_group_r != gen_layout_r.last_group) begin
-        gen_group_r <= gen_group_r + ADDR_W'(1);
+        gen_group_r <= gen_group_r + ADDR_W'(1'b1);
       end else begin
         gen_group_r <= '0;
-        gen_pass_r <= gen_pass_r + PASS_W'(1);
+        gen_pass_r <= gen_pass_r + PASS_W'(1'b1);
         gen_has_prev_r <= 1'b1;
         if (gen_pass_r == last_pass) gen_active_r <= 1'b0;
       end
@@ -266,7 +268,7 @@ module bnt_agen
     if (accept) begin
       gen_layout_r <= layout_of(i_cmp, '0);
     end else if (gen_active_r && cand_load && gen_group_r == gen_layout_r.last_group) begin
-      gen_layout_r <= layout_of(req_r, gen_pass_r + PASS_W'(1));
+      gen_layout_r <= layout_of(req_r, gen_pass_r + PASS_W'(1'b1));
       gen_prev_mask_r <= gen_layout_r.mask;
     end
   end
@@ -289,10 +291,10 @@ module bnt_agen
       retire_group_r <= '0;
     end else if (retire) begin
       if (retire_group_r != retire_last_r) begin
-        retire_group_r <= retire_group_r + ADDR_W'(1);
+        retire_group_r <= retire_group_r + ADDR_W'(1'b1);
       end else begin
         retire_group_r <= '0;
-        retire_pass_r  <= retire_pass_r + PASS_W'(1);
+        retire_pass_r  <= retire_pass_r + PASS_W'(1'b1);
       end
     end
   end
@@ -301,7 +303,7 @@ module bnt_agen
     if (accept) begin
       retire_last_r <= layout_of(i_cmp, '0).last_group;
     end else if (retire && retire_group_r == retire_last_r) begin
-      retire_last_r <= layout_of(req_r, retire_pass_r + PASS_W'(1)).last_group;
+      retire_last_r <= layout_of(req_r, retire_pass_r + PASS_W'(1'b1)).last_group;
     end
   end
 
@@ -312,7 +314,7 @@ module bnt_agen
   logic   issue;
 
   assign dep_ready = !cand_r.has_dep || retire_pass_r == cand_r.pass ||
-      (retire_pass_r == cand_r.pass - PASS_W'(1) && retire_group_r > cand_r.dep);
+      (retire_pass_r == cand_r.pass - PASS_W'(1'b1) && retire_group_r > cand_r.dep);
   assign issue = cand_valid_r && dep_ready;
   assign cand_load = !cand_valid_r || issue;
 
@@ -332,7 +334,7 @@ module bnt_agen
   issued_t issued_nxt;
 
   always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
       crd_valid_nxt[2*lane] = issue && cand_r.lane_on[lane];
       crd_valid_nxt[2*lane+1] = issue && cand_r.lane_on[lane] && !cand_r.scale;
       twr_valid_nxt[lane] = issue && cand_r.twiddle_read[lane];
@@ -354,14 +356,17 @@ module bnt_agen
       o_twr_valid <= '0;
       lane_on_r   <= '0;
     end else begin
-      o_crd_valid <= crd_valid_nxt;
-      o_twr_valid <= twr_valid_nxt;
-      lane_on_r   <= {lane_on_r[SPAD_RD_LATENCY-1:0], lane_on_nxt};
+      o_crd_valid  <= crd_valid_nxt;
+      o_twr_valid  <= twr_valid_nxt;
+      lane_on_r[0] <= lane_on_nxt;
+      for (int unsigned stage = 1; stage <= SPAD_RD_LATENCY; stage++) begin
+        lane_on_r[stage] <= lane_on_r[stage-1];
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    for (int lane = 0; lane < LANES; lane++) begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
       o_crd_addr[2*lane]   <= cand_r.addr_a[lane];
       o_crd_addr[2*lane+1] <= cand_r.addr_b[lane];
     end
@@ -372,7 +377,8 @@ module bnt_agen
   // lane-side control waits out the read latency
   always_ff @(posedge i_clk) begin
     issued_r[0] <= issued_nxt;
-    for (int stage = 1; stage <= SPAD_RD_LATENCY; stage++) issued_r[stage] <= issued_r[stage-1];
+    for (int unsigned stage = 1; stage <= SPAD_RD_LATENCY; stage++)
+    issued_r[stage] <= issued_r[stage-1];
   end
 
   // lane inputs, straight from the read data
@@ -383,7 +389,7 @@ module bnt_agen
   assign o_lane_mode = lane_in.scale ? LANE_SCALE : req_r.dif ? LANE_DIF : LANE_DIT;
 
   always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
       o_lane_a[lane] = i_crd_data[2*lane];
       o_lane_b[lane] = lane_in.scale ? '0 : i_crd_data[2*lane+1];
       o_lane_w[lane] = lane_in.use_const ? req_r.scale_const[FIELD_W-1:0] :
@@ -394,14 +400,14 @@ module bnt_agen
 
   always_comb begin
     o_lane_ops = '0;
-    for (int lane = 0; lane < LANES; lane++) o_lane_ops += LANE_OPS_W'(o_lane_valid[lane]);
+    for (int unsigned lane = 0; lane < LANES; lane++) o_lane_ops += LANE_OPS_W'(o_lane_valid[lane]);
   end
 
   // write back
   logic [2*LANES-1:0] cwr_valid_nxt;
 
   always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
       cwr_valid_nxt[2*lane]   = i_lane_valid[lane];
       cwr_valid_nxt[2*lane+1] = i_lane_valid[lane] && i_lane_tag[lane][LANE_TAG_W-1];
     end
@@ -418,7 +424,7 @@ module bnt_agen
   end
 
   always_ff @(posedge i_clk) begin
-    for (int lane = 0; lane < LANES; lane++) begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
       o_cwr_addr[2*lane]   <= i_lane_tag[lane][ADDR_W-1:0];
       o_cwr_addr[2*lane+1] <= i_lane_tag[lane][2*ADDR_W-1:ADDR_W];
       o_cwr_data[2*lane]   <= i_lane_a[lane];
@@ -432,7 +438,7 @@ module bnt_agen
   function automatic logic [2:0] spad_bank(input logic [ADDR_W-1:0] addr);
     logic [2:0] bank;
     bank = '0;
-    for (int i = 0; i < ADDR_W; i++) bank[i%3] ^= addr[i];
+    for (int unsigned i = 0; i < ADDR_W; i++) bank[i%3] ^= addr[i];
     return bank;
   endfunction
 
@@ -449,16 +455,18 @@ module bnt_agen
   logic [LANES-1:0][1:0] twiddle_read_bank;
 
   always_comb begin
-    for (int port = 0; port < 2 * LANES; port++) read_bank[port] = spad_bank(o_crd_addr[port]);
-    for (int lane = 0; lane < LANES; lane++) begin
+    for (int unsigned port = 0; port < 2 * LANES; port++) begin
+      read_bank[port] = spad_bank(o_crd_addr[port]);
+    end
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
       twiddle_read_bank[lane] = twiddle_bank(o_twr_addr[lane][2:0]);
     end
   end
 
   always_comb begin
     read_banks_distinct = 1'b1;
-    for (int first = 0; first < 2 * LANES; first++) begin
-      for (int second = first + 1; second < 2 * LANES; second++) begin
+    for (int unsigned first = 0; first < 2 * LANES; first++) begin
+      for (int unsigned second = first + 1; second < 2 * LANES; second++) begin
         if (o_crd_valid[first] && o_crd_valid[second] && read_bank[first] == read_bank[second])
         begin
           read_banks_distinct = 1'b0;
@@ -467,8 +475,8 @@ module bnt_agen
     end
     twiddle_banks_distinct = 1'b1;
     twiddle_shared = 1'b1;
-    for (int first = 0; first < LANES; first++) begin
-      for (int second = first + 1; second < LANES; second++) begin
+    for (int unsigned first = 0; first < LANES; first++) begin
+      for (int unsigned second = first + 1; second < LANES; second++) begin
         if (o_twr_valid[first] && o_twr_valid[second] &&
             twiddle_read_bank[first] == twiddle_read_bank[second]) begin
           twiddle_banks_distinct = 1'b0;
@@ -496,10 +504,10 @@ module bnt_agen
     if (!i_rst_n || accept) begin
       in_flight_r <= '0;
     end else begin
-      for (int port = 0; port < 2 * LANES; port++) begin
+      for (int unsigned port = 0; port < 2 * LANES; port++) begin
         if (o_cwr_valid[port]) in_flight_r[o_cwr_addr[port]] <= 1'b0;
       end
-      for (int port = 0; port < 2 * LANES; port++) begin
+      for (int unsigned port = 0; port < 2 * LANES; port++) begin
         if (o_crd_valid[port]) in_flight_r[o_crd_addr[port]] <= 1'b1;
       end
     end
@@ -507,7 +515,7 @@ module bnt_agen
 
   always_comb begin
     read_in_flight = 1'b0;
-    for (int port = 0; port < 2 * LANES; port++) begin
+    for (int unsigned port = 0; port < 2 * LANES; port++) begin
       if (o_crd_valid[port] && in_flight_r[o_crd_addr[port]]) read_in_flight = 1'b1;
     end
   end

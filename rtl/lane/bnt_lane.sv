@@ -92,7 +92,7 @@ module bnt_lane
   logic [  FIELD_W-1:0] mul_c;
 
   always_comb begin
-    unique case (pre_mode)
+    case (pre_mode)
       LANE_DIT: begin
         mul_x = pre_b;
         mul_carry = pre_a;
@@ -100,6 +100,10 @@ module bnt_lane
       LANE_DIF: begin
         mul_x = pre_diff;
         mul_carry = pre_sum;
+      end
+      LANE_SCALE: begin
+        mul_x = pre_a;
+        mul_carry = '0;
       end
       default: begin
         mul_x = pre_a;
@@ -166,7 +170,7 @@ module bnt_lane
 
   // results
   always_comb begin
-    unique case (post_mode)
+    case (post_mode)
       LANE_DIT: begin
         o_a = post_sum;
         o_b = post_diff;
@@ -174,6 +178,10 @@ module bnt_lane
       LANE_DIF: begin
         o_a = post_carry;
         o_b = post_product;
+      end
+      LANE_SCALE: begin
+        o_a = post_product;
+        o_b = '0;
       end
       default: begin
         o_a = post_product;
@@ -190,6 +198,6 @@ module bnt_lane
   a_b_canonical :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> o_b < P);
   a_mode_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> i_mode != 2'd3);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> i_mode inside {LANE_DIT, LANE_DIF, LANE_SCALE});
 
 endmodule

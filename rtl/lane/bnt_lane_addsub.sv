@@ -17,7 +17,7 @@ module bnt_lane_addsub #(
   localparam int unsigned DIFF = 2;
   localparam int unsigned DIFF_PLUS_P = 3;
   localparam logic [FIELD_W-1:0] P = MODULUS[FIELD_W-1:0];
-  localparam logic [FIELD_W-1:0] MINUS_P = ~P + FIELD_W'(1);
+  localparam logic [FIELD_W-1:0] MINUS_P = ~P + FIELD_W'(1'b1);
 
   // x + y - P and x - y + P as carry-save pairs. The carry row drops its top bit, which is
   // zero for operands below 2^(FIELD_W-1).

@@ -11,7 +11,7 @@ module bnt_lane_delay #(
 
   always_ff @(posedge i_clk) begin
     data_r[0] <= i_data;
-    for (int i = 1; i < DEPTH; i++) begin
+    for (int unsigned i = 1; i < DEPTH; i++) begin
       data_r[i] <= data_r[i-1];
     end
   end

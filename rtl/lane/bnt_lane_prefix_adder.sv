@@ -8,7 +8,7 @@ module bnt_lane_prefix_adder #(
     output logic             o_carry
 );
 
-  localparam int unsigned LEVELS = WIDTH > 1 ? $clog2(WIDTH) : 1;
+  localparam int LEVELS = WIDTH > 1 ? $clog2(WIDTH) : 1;
 
   // kogge-stone carries, written out because synthesis otherwise builds a ripple chain here
   logic [LEVELS:0][WIDTH-1:0] generate_level;
@@ -20,7 +20,7 @@ module bnt_lane_prefix_adder #(
   assign propagate_level[0] = half_sum;
 
   for (genvar level = 0; level < LEVELS; level++) begin : g_level
-    localparam int unsigned SPAN = 1 << level;
+    localparam int SPAN = 1 << level;
 
     for (genvar position = 0; position < WIDTH; position++) begin : g_position
       if (position >= SPAN) begin : g_merge

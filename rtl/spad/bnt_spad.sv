@@ -1,6 +1,4 @@
-module bnt_spad
-  import bnt_pkg::*;
-#(
+module bnt_spad #(
     parameter int unsigned LANES = 4,
     parameter int unsigned LOG_ONCHIP = 12,
     parameter int unsigned FIELD_W = 256
@@ -36,9 +34,10 @@ module bnt_spad
   function automatic logic [BANK_W-1:0] bank_of(input logic [LOG_ONCHIP-1:0] addr);
     logic [GROUPS*BANK_W-1:0] padded;
     logic [BANK_W-1:0] bank;
-    padded = (GROUPS * BANK_W)'(addr);
-    bank   = '0;
-    for (int group = 0; group < GROUPS; group++) begin
+    padded = '0;
+    padded[LOG_ONCHIP-1:0] = addr;
+    bank = '0;
+    for (int unsigned group = 0; group < GROUPS; group++) begin
       bank ^= padded[group*BANK_W+:BANK_W];
     end
     return bank;
@@ -55,11 +54,11 @@ module bnt_spad
   logic [DMA_PORTS-1:0][BANK_W-1:0] dwr_bank;
 
   always_comb begin
-    for (int port = 0; port < CMP_PORTS; port++) begin
+    for (int unsigned port = 0; port < CMP_PORTS; port++) begin
       crd_bank[port] = bank_of(i_crd_addr[port]);
       cwr_bank[port] = bank_of(i_cwr_addr[port]);
     end
-    for (int port = 0; port < DMA_PORTS; port++) begin
+    for (int unsigned port = 0; port < DMA_PORTS; port++) begin
       drd_bank[port] = bank_of(i_drd_addr[port]);
       dwr_bank[port] = bank_of(i_dwr_addr[port]);
     end
@@ -79,9 +78,9 @@ module bnt_spad
     bank_we = '0;
     bank_waddr = '0;
     bank_wdata = '0;
-    for (int buffer = 0; buffer < BUFFERS; buffer++) begin
-      for (int bank = 0; bank < BANKS; bank++) begin
-        for (int port = 0; port < CMP_PORTS; port++) begin
+    for (int unsigned buffer = 0; buffer < BUFFERS; buffer++) begin
+      for (int unsigned bank = 0; bank < BANKS; bank++) begin
+        for (int unsigned port = 0; port < CMP_PORTS; port++) begin
           if (i_crd_valid[port] && i_cmp_buf == buffer[0] && crd_bank[port] == bank[BANK_W-1:0])
           begin
             bank_re[buffer][bank] = 1'b1;
@@ -94,7 +93,7 @@ module bnt_spad
             bank_wdata[buffer][bank] |= i_cwr_data[port];
           end
         end
-        for (int port = 0; port < DMA_PORTS; port++) begin
+        for (int unsigned port = 0; port < DMA_PORTS; port++) begin
           if (i_drd_valid && i_drd_buf == buffer[0] && drd_bank[port] == bank[BANK_W-1:0]) begin
             bank_re[buffer][bank] = 1'b1;
             bank_raddr[buffer][bank] |= row_of(i_drd_addr[port]);
@@ -141,10 +140,10 @@ module bnt_spad
   end
 
   always_ff @(posedge i_clk) begin
-    for (int port = 0; port < CMP_PORTS; port++) begin
+    for (int unsigned port = 0; port < CMP_PORTS; port++) begin
       o_crd_data[port] <= bank_rdata[crd_buf_r][crd_bank_r[port]];
     end
-    for (int port = 0; port < DMA_PORTS; port++) begin
+    for (int unsigned port = 0; port < DMA_PORTS; port++) begin
       o_drd_data[port] <= bank_rdata[drd_buf_r][drd_bank_r[port]];
     end
   end
@@ -154,8 +153,8 @@ module bnt_spad
                                           input logic [CMP_PORTS-1:0][BANK_W-1:0] bank);
     logic distinct;
     distinct = 1'b1;
-    for (int first = 0; first < CMP_PORTS; first++) begin
-      for (int second = first + 1; second < CMP_PORTS; second++) begin
+    for (int unsigned first = 0; first < CMP_PORTS; first++) begin
+      for (int unsigned second = first + 1; second < CMP_PORTS; second++) begin
         if (valid[first] && valid[second] && bank[first] == bank[second]) distinct = 1'b0;
       end
     end
