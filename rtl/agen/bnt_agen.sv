@@ -201,7 +201,8 @@ module bnt_agen
   assign last_pass = pass_count(req_r) - PASS_W'(1'b1);
 
   always_ff @(posedge i_clk) begin
-    if (accept) req_r <= i_cmp;
+    if (!i_rst_n) req_r <= '0;
+    else if (accept) req_r <= i_cmp;
   end
 
   always_ff @(posedge i_clk) begin
