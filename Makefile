@@ -27,7 +27,7 @@ LANE_FILES := rtl/bnt_pkg.sv -F rtl/mont_mul.f -F rtl/datapath.f dv/lane/tb_lane
 
 # top-level cases, all when empty, and those run under Verilator as well
 TOP_CASES ?=
-VERILATOR_CASES ?=
+VERILATOR_CASES ?= sweep_w16_o6_l1 interrupt non_canonical_w16 bad_root_w16 axi_write_error
 
 # ASAP7 slow corner
 FLOW_HOME ?= /opt/orfs/flow

@@ -9,3 +9,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/bnt_pkg.sv" -match "*function variable*'
 // the sequencer takes the common unit parameters and the resident job flow needs neither
 lint_off -rule UNUSEDPARAM -file "*rtl/seq/bnt_seq.sv" -match "*'LANES'*"
 lint_off -rule UNUSEDPARAM -file "*rtl/seq/bnt_seq.sv" -match "*'LOG_ONCHIP'*"
+
+// a delay of zero stages is a wire and leaves its clock unused
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mul/bnt_mul_delay.sv" -match "*'i_clk'*"
