@@ -443,8 +443,12 @@ module bnt_cmd_queue
   a_status_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_complete_valid |-> o_complete_index == $past(
-      tail_r, 2
+      tail_r
   ));
+
+  a_status_at_tail :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_swr_valid |-> o_swr_addr == i_ring_base + (AXI_ADDR_W'(tail_r) << DESC_SHIFT));
 
   a_swr_from_tail :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
