@@ -38,22 +38,21 @@ module bnt_mul_reduce
   logic [FIELD_W-1:0] c_nxt;
   logic [FIELD_W-1:0] c_r;
 
+  assign m_inverse = ~i_m;
+
   // Only the top ROUND columns below the field width enter the tree. The dropped
   // columns of the whole sum are a multiple of 2^DROP below 2^FIELD_W, so adding
   // 2^ROUND - 1 in ROW_CONST turns the kept columns' carry into the exact one.
-  assign m_inverse = ~i_m;
   assign rows[0]   = i_product_top;
 
   for (genvar position = 0; position < FIELD_W; position++) begin : g_digit
     if (P_POS[position]) begin : g_plus
-      assign rows[1+mul_digits_below(
-          P_POS, position
-      )] = TREE_W'(((2 * FIELD_W)'(i_m) << position) >> DROP);
+      localparam int unsigned ROW = 1 + mul_digits_below(P_POS, position);
+      assign rows[ROW] = TREE_W'(((2 * FIELD_W)'(i_m) << position) >> DROP);
     end
     if (P_NEG[position]) begin : g_minus
-      assign rows[1+POS_ROWS+mul_digits_below(
-          P_NEG, position
-      )] = TREE_W'(((2 * FIELD_W)'(m_inverse) << position) >> DROP);
+      localparam int unsigned ROW = 1 + POS_ROWS + mul_digits_below(P_NEG, position);
+      assign rows[ROW] = TREE_W'(((2 * FIELD_W)'(m_inverse) << position) >> DROP);
     end
   end
 
