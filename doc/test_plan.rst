@@ -1,0 +1,186 @@
+Bandoneon-NTT test plan
+=======================
+
+The block is verified at its ports. The top-level testbench (``tb_top``)
+connects ``bnt_top`` to an APB master and to an AXI4 slave memory with
+configurable read and write latency, ready stalls, reordering across IDs
+and error injection. Each case is a JSON file in ``dv/tests/cases``. The
+Python reference model (``dv/model/bnt_model.py``) turns a case into a
+script of memory preloads, register accesses, waits and checks, and every
+expected value in the script comes from the model. A case passes when
+every check of its script passes and no bus protocol error, assertion
+failure or watchdog expiry is seen.
+
+The cases run in the simulator (``make test-top``) and under Verilator
+(``make test-verilator`` for a short list, ``make coverage`` for the
+coverage list). The multiplier, lane, twiddle unit, address generator and
+DMA also have unit testbenches (``make test-units``), which are not part
+of the coverage figures below.
+
+Features and cases
+------------------
+
+Section names refer to the interface specification.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Specification section
+     - Cases
+   * - Register reset values, access types, unmapped offsets
+     - Registers, APB slave
+     - ``registers``, ``reset_traffic``
+   * - Ring configuration locked while enabled or busy, ``RING_HEAD``
+       not below ``RING_SIZE`` ignored
+     - Registers
+     - ``registers``, ``reset_traffic``
+   * - Forward and inverse transforms of every resident size, both layouts
+     - Arithmetic, Transform sizes and layouts
+     - ``sweep_*``, ``roundtrip_w16``, ``roundtrip_w256``
+   * - Coset transforms
+     - Arithmetic
+     - ``roundtrip_w16``, ``roundtrip_w256``, ``random_*``
+   * - Pointwise products of every size, in place and out of place
+     - Arithmetic
+     - ``pointwise_w16_l4``, ``pointwise_w256_l1``
+   * - Operands 0, 1, p-1 and their Montgomery forms
+     - Arithmetic
+     - ``corners_w16``, ``corners_w256``
+   * - Montgomery sums just below and just above p x R
+     - Arithmetic
+     - ``mont_edge_w16``, ``mont_edge_w64``, ``mont_edge_w256``
+   * - Lane counts 1, 2 and 4, ``LOG_ONCHIP`` from 4 to 12, field widths
+       16, 32, 64 and 256
+     - Parameters
+     - ``sweep_*``, ``random_*``
+   * - Bad root: not below p, bits above ``FIELD_W``, not primitive
+     - Arithmetic, Job outcomes
+     - ``bad_root``, ``bad_root_w16``, ``interrupt``
+   * - Non-canonical input and the lowest offending index
+     - Job outcomes
+     - ``non_canonical``, ``non_canonical_w16``, ``interrupt``
+   * - Every bad descriptor rule, and near misses that are valid
+     - Job outcomes
+     - ``bad_desc``
+   * - Outcome priority
+     - Job outcomes
+     - ``bad_desc``, ``axi_read_error``
+   * - Read and write errors on data bursts
+     - Job outcomes
+     - ``axi_read_error``, ``axi_write_error``
+   * - Queue errors on a descriptor fetch and on a status write, and the
+       restart from ``RING_TAIL``
+     - Abort and queue errors
+     - ``queue_fetch_error``, ``queue_status_error``, ``high_address``
+   * - Abort with jobs in flight, then a new job
+     - Abort and queue errors
+     - ``abort``
+   * - ``CTRL.ENABLE`` gating fetches, cleared with jobs in flight
+     - Descriptor ring
+     - ``enable_gate``, ``disable_in_flight``
+   * - Interrupt enables, the job IRQ bit, W1C clearing
+     - Interrupt
+     - ``interrupt``, ``queue_fetch_error``, ``queue_status_error``
+   * - Ordering between jobs: dependent sources, shared destinations,
+       appends while busy
+     - Ordering between jobs
+     - ``mixed_stream``, ``append_while_busy``, ``random_*``
+   * - Source and destination overlapping within one job
+     - Ordering between jobs
+     - ``overlap_in_job``
+   * - Ring wrap and descriptors rewritten while idle
+     - Descriptor ring
+     - ``ring_wrap``
+   * - Ring and vectors above 4 GiB
+     - Descriptor format, Abort and queue errors
+     - ``high_address``
+   * - Reset in mid-traffic and an access in the first cycle after reset
+     - Reset
+     - ``reset_traffic``
+   * - Job period of back-to-back 2^12-point jobs at four lanes
+     - Performance
+     - ``perf_l4_o12``
+
+Every case sets the memory's read and write latency, its stall rate and
+reordering across IDs on its first script line, so backpressure and
+out-of-order responses are present in all of them.
+
+Cover points
+------------
+
+The cover points are counted by ``dv/tb/bnt_cover.sv``, which is bound to
+``bnt_top`` and observes only its ports. Register values are taken from
+APB reads that the script makes. Descriptor fields are taken from the
+descriptor fetch (ARID 31), and an outcome is counted when its status
+write has an OKAY response, matched to its descriptor by address. Verilator
+does not report covergroup hits (``get_coverage()`` returns 0), so the
+module keeps its own counters and prints one line per bin at the end of the
+run. ``make coverage`` sums the bins over all cases and fails when a bin
+is zero, when a point of this table is not counted, or when a counted
+point is missing from this table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Bins
+     - Counted when
+   * - ``job_kind``
+     - forward, inverse and pointwise, crossed with natural and reversed
+       layout and with plain and coset (12 bins)
+     - a job of that kind completes with DONE
+   * - ``opcode``
+     - forward, inverse, pointwise, reserved
+     - a descriptor with that opcode is fetched
+   * - ``outcome``
+     - done, bad_root, non_canonical, axi_error, aborted, bad_desc
+     - a status word with that code is written
+   * - ``size``
+     - two, onchip
+     - a transform of N = 2, or of N = 2^LOG_ONCHIP, completes with DONE
+   * - ``axi_error``
+     - read_slverr, read_decerr, write_slverr, write_decerr
+     - an AXI_ERROR status carries that channel and response
+   * - ``bus_error``
+     - read_data, read_descriptor, write_data, write_status
+     - an error response arrives on that kind of burst
+   * - ``queue_error``
+     - fetch, status_write
+     - a descriptor fetch returns an error, or ``QERR_INFO`` is read with
+       the status write channel and an error response
+   * - ``read_order``
+     - reorder, interleave
+     - a read burst starts before an older burst of another ID, or a beat
+       arrives while a burst of another ID is partly returned
+   * - ``stall``
+     - rready, wready, arready, awready, bready
+     - a valid signal is high and its ready low
+   * - ``jobs_in_flight``
+     - three
+     - ``STATUS.JOBS`` is read as 3
+   * - ``irq``
+     - set, cleared
+     - ``o_irq`` rises, or falls outside reset
+   * - ``abort``
+     - in_flight
+     - ``CTRL.ABORT`` is written after the last ``STATUS`` read showed a
+       job in flight
+   * - ``disable``
+     - in_flight
+     - ``CTRL.ENABLE`` is cleared without an abort after the last
+       ``STATUS`` read showed a job in flight
+   * - ``reset``
+     - mid_traffic, first_cycle_access
+     - reset is asserted while an AXI burst is outstanding, or an APB
+       access set up in the first cycle after a later reset completes
+   * - ``apb``
+     - slverr
+     - an APB access completes with ``o_pslverr`` high
+   * - ``ring``
+     - wrap
+     - a descriptor fetch goes to a lower address than the previous one
+       with no ring reprogramming or reset between them
+
+The module also prints the largest number of read bursts outstanding at
+once, for information only.
