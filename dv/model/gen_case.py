@@ -37,8 +37,11 @@ A case is a JSON object:
     config    {"args": [...]}
     err       {"lo": hex or buffer name, "element": i, "hi": hex, "kind": "r" | "w", "resp": 2 | 3}
     errclear
-    abort     {"in_flight": n}: wait for n jobs in flight, abort, wait for idle
-    reset     {"cycles": n, "busy": true}: reset in the middle of the queued jobs
+    abort     {"in_flight": n, "idle": cycles, "writes": n}: wait for n jobs
+              in flight and the given idle cycles, write CTRL.ABORT (back to
+              back when writes > 1), wait for idle
+    reset     {"cycles": n, "busy": true, "idle": cycles}: reset in the middle
+              of the queued jobs, the given cycles after STATUS.BUSY is seen
     ring      {"base": hex, "size": n}
     period    {"first", "last", "max"}
     cycles    {"label": text}
@@ -454,7 +457,10 @@ class Generator:
         if count != len(self.pending) or count > 3:
             raise CaseError("abort needs every queued job in flight, at most three")
         self.emit("poll", "%x" % bm.REG_STATUS, "%x" % (count << 4), "70", step.get("cycles", self.wait_cycles))
-        self.apbw(bm.REG_CTRL, 2)
+        if step.get("idle"):
+            self.emit("idle", step["idle"])
+        for _ in range(step.get("writes", 1)):
+            self.apbw(bm.REG_CTRL, 2)
         self.emit("poll", "%x" % bm.REG_STATUS, "0", "1", self.wait_cycles)
         block.abort_jobs(self.pending)
         self.pending = []

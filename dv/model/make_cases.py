@@ -480,3 +480,249 @@ for w in (256, 64, 16):
          {"lanes": 2, "log_onchip": 6, "field_w": w}, [20, 20, 15, 1, 48],
          {"e": buf(0x200000, 128, "edge"), "z": buf(0x204000, 64)},
          [{"op": "jobs", "jobs": [{"type": "pointwise", "log_n": 6, "src": "e", "src2": "e", "src2_offset": 2048, "dst": "z", "expect": "DONE"}]}])
+
+# write error on the last burst, then an in-place job and a job of another size
+case("write_error_chain", "a write error on the last burst of a destination, followed at once by an in-place job and a job of another size",
+     {"lanes": 2, "log_onchip": 6, "field_w": 256}, [40, 30, 15, 1, 50],
+     {"a": buf(0x200000, 64, "random"), "b": buf(0x202840, 64), "c": buf(0x204000, 64, "random"),
+      "d": buf(0x206000, 8, "random"), "e": buf(0x207000, 8), "f": buf(0x208840, 64), "g": buf(0x20a000, 64, "random"),
+      "h": buf(0x20c000, 4, "random"), "k": buf(0x20d000, 4)},
+     [{"op": "err", "buffer": "b", "element": 62, "kind": "w", "resp": 2},
+      {"op": "err", "buffer": "f", "element": 62, "kind": "w", "resp": 3},
+      {"op": "jobs", "jobs": [
+          {"type": "forward", "log_n": 6, "src": "a", "dst": "b", "expect": "AXI_ERROR"},
+          {"type": "inverse", "log_n": 6, "src": "c", "dst": "c", "expect": "DONE"},
+          {"type": "forward", "log_n": 3, "layout": 1, "src": "d", "dst": "e", "expect": "DONE"}]},
+      {"op": "jobs", "jobs": [
+          {"type": "inverse", "log_n": 6, "layout": 1, "src": "a", "dst": "f", "expect": "AXI_ERROR"},
+          {"type": "pointwise", "log_n": 6, "src": "g", "src2": "a", "dst": "g", "expect": "DONE"},
+          {"type": "forward", "log_n": 2, "coset": 1, "src": "h", "dst": "k", "expect": "DONE"}]},
+      {"op": "errclear"},
+      {"op": "jobs", "jobs": [
+          {"type": "forward", "log_n": 6, "src": "a", "dst": "b", "expect": "DONE"},
+          {"type": "forward", "log_n": 6, "src": "a", "dst": "f", "expect": "DONE"}]}])
+
+# several jobs writing one destination
+same = {"s%d" % i: buf(0x200000 + 0x1000 * i, 4, "random") for i in range(6)}
+same["big"] = buf(0x206000, 16, "random")
+for i in range(6):
+    same["d%d" % i] = buf(0x210000 + 0x1000 * i, 16)
+def fw(log_n, src, dst, offset=0, **kw):
+    return dict({"type": "forward", "log_n": log_n, "src": src, "dst": dst, "dst_offset": offset, "expect": "DONE"}, **kw)
+case("same_dst_order", "pairs and triples of small jobs from different sources to one destination, some overlapping only partly, under varied memory timing",
+     {"lanes": 2, "log_onchip": 4, "field_w": 16}, [20, 1, 0, 1, 60], same,
+     [{"op": "jobs", "jobs": [fw(2, "s0", "d0"), fw(2, "s1", "d0")]},
+      {"op": "config", "args": [60, 60, 10, 1, 61]},
+      {"op": "jobs", "jobs": [fw(1, "s2", "d0", type="inverse"), fw(2, "s3", "d0"), fw(1, "s4", "d0", 64)]},
+      {"op": "config", "args": [5, 1, 30, 1, 62]},
+      {"op": "jobs", "jobs": [fw(2, "s0", "d1"), fw(2, "s1", "d1", 64), fw(1, "s2", "d1", 128)]},
+      {"op": "config", "args": [150, 40, 20, 1, 63]},
+      {"op": "jobs", "jobs": [fw(2, "s0", "d2", 64), dict(fw(1, "s1", "d2", 64), type="pointwise", src2="s2"),
+                              fw(2, "s3", "d2", type="inverse", layout=1)]},
+      {"op": "config", "args": [1, 60, 0, 1, 64]},
+      {"op": "jobs", "jobs": [fw(4, "big", "d3"), fw(1, "s0", "d3", 128), fw(2, "s1", "d3", 192)]},
+      {"op": "config", "args": [30, 25, 15, 1, 65]},
+      {"op": "jobs", "jobs": [fw(1, "s0", "d4"), fw(1, "s1", "d5"), fw(1, "s2", "d4"), fw(2, "s3", "d5"),
+                              fw(2, "s4", "d4", layout=1), fw(1, "s5", "d5", 64), fw(2, "s0", "d4", 64, coset=1)]},
+      {"op": "config", "args": [10, 60, 0, 1, 66], "comment": "slow writes for the first job, fast ones for the second"},
+      {"op": "jobs", "wait": False, "jobs": [fw(2, "s1", "d5")]},
+      {"op": "config", "args": [10, 1, 0, 1, 67]},
+      {"op": "jobs", "jobs": [fw(1, "s2", "d5", 64)]},
+      {"op": "config", "args": [10, 60, 20, 1, 68]},
+      {"op": "jobs", "wait": False, "jobs": [fw(4, "big", "d3"), fw(2, "s3", "d3", 256)]},
+      {"op": "config", "args": [10, 1, 20, 1, 69]},
+      {"op": "jobs", "jobs": [fw(1, "s4", "d3", 320)]}])
+
+# reset at points of a job's life
+# the idle counts place each reset in the named phase of the first job, which took 1904 cycles from BUSY to its status write
+# in a run of this case; the memory has no stalls, so the timing repeats, but the phase boundaries are estimated from the
+# latencies and are not observed by the testbench
+RESET_POINTS = [("descriptor fetch", 20), ("load", 330), ("compute", 900), ("store", 1700), ("status write", 1870)]
+reset_bufs = {"a": buf(0x200000, 256, "random"), "m": buf(0x208000, 256), "s": buf(0x210000, 64, "random")}
+reset_steps = [{"op": "jobs", "wait": False, "jobs": [fw(8, "a", "m")]},
+               {"op": "poll", "offset": "14", "expect": "1", "mask": "1"},
+               {"op": "cycles", "label": "busy_seen"},
+               {"op": "statwait"},
+               {"op": "cycles", "label": "status_done"},
+               {"op": "wait"}]
+for i, (phase, idle) in enumerate(RESET_POINTS):
+    reset_bufs["l%d" % i] = buf(0x220000 + 0x4000 * i, 256)
+    reset_bufs["r%d" % i] = buf(0x240000 + 0x1000 * i, 64)
+    reset_steps += [
+        {"op": "jobs", "wait": False, "jobs": [fw(8, "a", "l%d" % i, layout=i % 2)]},
+        {"op": "reset", "cycles": 3 + i, "busy": True, "idle": idle, "comment": "reset during the " + phase},
+        {"op": "apbr", "offset": "14", "mask": "73"},
+        {"op": "apbr", "offset": "0"}, {"op": "apbr", "offset": "4"}, {"op": "apbr", "offset": "10"},
+        {"op": "apbr", "offset": "20"}, {"op": "apbr", "offset": "24"}, {"op": "apbr", "offset": "28"},
+        {"op": "apbr", "offset": "2c"}, {"op": "apbr", "offset": "30"}, {"op": "apbr", "offset": "40"},
+        {"op": "apbr", "offset": "44"}, {"op": "apbr", "offset": "48"}, {"op": "apbr", "offset": "4c"},
+        {"op": "apbr", "offset": "50"}, {"op": "apbr", "offset": "54"}, {"op": "apbr", "offset": "58"},
+        {"op": "apbr", "offset": "60"}, {"op": "apbr", "offset": "64"}, {"op": "apbr", "offset": "68"},
+        {"op": "apbr", "offset": "6c"}, {"op": "apbr", "offset": "70"},
+        {"op": "irq", "level": 0, "cycles": 2},
+        {"op": "ring", "base": "%x" % (0x100000 + 0x1000 * (i + 1)), "size": 3 + i},
+        {"op": "apbw", "offset": "10", "value": "1"},
+        {"op": "jobs", "jobs": [fw(6, "s", "r%d" % i, type="inverse" if i % 2 else "forward")]}]
+case("reset_points", "reset during the descriptor fetch, load, compute, store and status write of a 2^8-point job, each followed by an APB read in the first cycle, register checks, a new ring and a job",
+     {"lanes": 1, "log_onchip": 8, "field_w": 16}, [150, 60, 0, 0, 70], reset_bufs, reset_steps)
+
+# coset and plain jobs of different sizes back to back
+for lanes, width in ((4, 64), (1, 16)):
+    case("coset_mix_w%d_l%d" % (width, lanes), "coset, inverse coset and plain jobs of 2^8 to 2^10 points back to back, so that twiddle tables are built while other jobs compute",
+         {"lanes": lanes, "log_onchip": 10, "field_w": width}, [60, 20, 15, 1, 75 + lanes],
+         {"a": buf(0x200000, 1024, "random"), "b": buf(0x208000, 512, "random"), "c": buf(0x20c000, 256, "random"),
+          "fa": buf(0x210000, 1024), "fb": buf(0x218000, 512), "fc": buf(0x21c000, 256), "gc": buf(0x21e000, 256),
+          "ia": buf(0x220000, 1024), "ib": buf(0x228000, 512), "ic": buf(0x22c000, 256),
+          "ka": buf(0x230000, 1024), "ja": buf(0x238000, 1024)},
+         [{"op": "jobs", "jobs": [
+             {"type": "forward", "log_n": 10, "src": "a", "dst": "fa", "expect": "DONE"},
+             {"type": "forward", "log_n": 9, "coset": 1, "layout": 1, "src": "b", "dst": "fb", "expect": "DONE"},
+             {"type": "inverse", "log_n": 10, "src": "fa", "dst": "ia", "expect": "DONE"},
+             {"type": "inverse", "log_n": 9, "coset": 1, "coset_gen": "inverse", "layout": 1, "src": "fb", "dst": "ib", "expect": "DONE"},
+             {"type": "forward", "log_n": 8, "coset": 1, "root_power": 3, "src": "c", "dst": "fc", "expect": "DONE"},
+             {"type": "forward", "log_n": 8, "layout": 1, "src": "c", "dst": "gc", "expect": "DONE"},
+             {"type": "inverse", "log_n": 8, "coset": 1, "coset_gen": "inverse", "root_power": 3, "src": "fc", "dst": "ic", "expect": "DONE"},
+             {"type": "forward", "log_n": 10, "coset": 1, "layout": 1, "root_power": 5, "src": "a", "dst": "ka", "expect": "DONE"},
+             {"type": "inverse", "log_n": 10, "coset": 1, "coset_gen": "inverse", "layout": 1, "root_power": 5, "src": "ka", "dst": "ja", "expect": "DONE"}]}],
+         expect_equal=[["a", "ia"], ["b", "ib"], ["c", "ic"], ["a", "ja"]])
+
+# non-canonical elements spread over bursts
+case("non_canonical_spread", "non-canonical elements at the first and last index and spread over bursts that return out of order; the lowest index is reported",
+     {"lanes": 2, "log_onchip": 8, "field_w": 256}, [150, 20, 20, 1, 80],
+     {"a": buf(0x200000, 256, "random", [[0, "p"]]), "b": buf(0x208000, 256, "random", [[255, "max"]]),
+      "c": buf(0x210c00, 256, "random", [[250, "p"], [131, "p"], [97, "max"], [200, "p+1"], [33, "p"]]),
+      "x": buf(0x218000, 256, "random", [[150, "p"], [201, "max"]]), "y": buf(0x220000, 256, "random", [[120, "p"], [255, "p"]]),
+      "e": buf(0x228000, 256, "random", [[255, "p"], [128, "max"], [129, "p"]]), "f": buf(0x230000, 2, "random", [[1, "p"]]),
+      "g": buf(0x231000, 64, "random"),
+      "da": buf(0x240000, 256), "db": buf(0x248000, 256), "dc": buf(0x250000, 256), "dx": buf(0x258000, 256),
+      "de": buf(0x260000, 256), "df": buf(0x268000, 2), "dg": buf(0x269000, 64)},
+     [{"op": "jobs", "jobs": [
+         {"type": "forward", "log_n": 8, "src": "a", "dst": "da", "expect": "NON_CANONICAL"},
+         {"type": "inverse", "log_n": 8, "src": "b", "dst": "db", "expect": "NON_CANONICAL"},
+         {"type": "forward", "log_n": 8, "layout": 1, "src": "c", "dst": "dc", "expect": "NON_CANONICAL"}]},
+      {"op": "jobs", "jobs": [
+         {"type": "pointwise", "log_n": 8, "src": "x", "src2": "y", "dst": "dx", "expect": "NON_CANONICAL"},
+         {"type": "inverse", "log_n": 8, "layout": 1, "src": "e", "dst": "de", "expect": "NON_CANONICAL"},
+         {"type": "forward", "log_n": 1, "src": "f", "dst": "df", "expect": "NON_CANONICAL"},
+         {"type": "forward", "log_n": 6, "src": "g", "dst": "dg", "expect": "DONE"}]}])
+
+# read error while a job of another size is queued
+case("read_error_queued", "a read error in the middle of a load while a job of another size is queued, a DECERR variant, then recovery",
+     {"lanes": 1, "log_onchip": 8, "field_w": 256}, [150, 20, 20, 1, 90],
+     {"a": buf(0x20f000, 256, "random"), "b": buf(0x212000, 256), "s": buf(0x216000, 32, "random"), "t": buf(0x217000, 32),
+      "c": buf(0x220e00, 32, "random"), "d": buf(0x222000, 32), "u": buf(0x224000, 256, "random"), "v": buf(0x22c000, 256)},
+     [{"op": "err", "buffer": "a", "element": 128, "kind": "r", "resp": 2},
+      {"op": "err", "buffer": "c", "element": 16, "kind": "r", "resp": 3},
+      {"op": "jobs", "jobs": [
+          {"type": "forward", "log_n": 8, "src": "a", "dst": "b", "expect": "AXI_ERROR"},
+          {"type": "inverse", "log_n": 5, "src": "s", "dst": "t", "expect": "DONE"}]},
+      {"op": "jobs", "jobs": [
+          {"type": "forward", "log_n": 5, "layout": 1, "src": "c", "dst": "d", "expect": "AXI_ERROR"},
+          {"type": "forward", "log_n": 8, "coset": 1, "src": "u", "dst": "v", "expect": "DONE"}]},
+      {"op": "errclear"},
+      {"op": "jobs", "jobs": [
+          {"type": "forward", "log_n": 8, "src": "a", "dst": "b", "expect": "DONE"},
+          {"type": "forward", "log_n": 5, "layout": 1, "src": "c", "dst": "d", "expect": "DONE"}]}])
+
+# abort at different moments
+# the first job took 2184 cycles from BUSY to its status write in a run of this case, and the store point lies inside the
+# estimated store phase of that timing; long write latency widens the store phase
+ABORT_STORE_IDLE = 1750
+case("abort_moments", "abort with a job loading, with a job storing, with the queue idle and twice in a row, each followed by a job",
+     {"lanes": 1, "log_onchip": 8, "field_w": 16}, [150, 200, 0, 1, 100],
+     {"a": buf(0x200000, 256, "random"), "m": buf(0x208000, 256), "b1": buf(0x210000, 256), "b2": buf(0x218000, 256),
+      "b3": buf(0x220000, 256), "b4": buf(0x228000, 256), "b5": buf(0x230000, 256),
+      "s": buf(0x238000, 64, "random"), "r1": buf(0x23a000, 64), "r2": buf(0x23c000, 64), "r3": buf(0x23e000, 64), "r4": buf(0x240000, 64)},
+     [{"op": "jobs", "wait": False, "jobs": [fw(8, "a", "m")]},
+      {"op": "poll", "offset": "14", "expect": "1", "mask": "1"},
+      {"op": "cycles", "label": "busy_seen"},
+      {"op": "statwait"},
+      {"op": "cycles", "label": "status_done"},
+      {"op": "wait"},
+      {"op": "jobs", "wait": False, "jobs": [fw(8, "a", "b1")]},
+      {"op": "abort", "in_flight": 1, "idle": 250, "comment": "abort while loading"},
+      {"op": "show", "offset": "48", "label": "last_status_after_load_abort"},
+      {"op": "apbw", "offset": "40", "value": "7"},
+      {"op": "apbw", "offset": "10", "value": "1"},
+      {"op": "jobs", "jobs": [fw(6, "s", "r1")]},
+      {"op": "jobs", "wait": False, "jobs": [fw(8, "a", "b2", type="inverse", layout=1)]},
+      {"op": "abort", "in_flight": 1, "idle": ABORT_STORE_IDLE, "comment": "abort while storing"},
+      {"op": "show", "offset": "48", "label": "last_status_after_store_abort"},
+      {"op": "apbw", "offset": "40", "value": "7"},
+      {"op": "apbw", "offset": "10", "value": "1"},
+      {"op": "jobs", "jobs": [fw(6, "s", "r2", type="inverse")]},
+      {"op": "apbw", "offset": "10", "value": "2", "comment": "abort with the queue idle"},
+      {"op": "check"},
+      {"op": "apbr", "offset": "14", "mask": "73"},
+      {"op": "apbw", "offset": "10", "value": "1"},
+      {"op": "jobs", "jobs": [fw(6, "s", "r3", layout=1)]},
+      {"op": "jobs", "wait": False, "jobs": [fw(8, "a", "b3"), fw(8, "a", "b4", coset=1), fw(8, "a", "b5", type="inverse")]},
+      {"op": "abort", "in_flight": 3, "idle": 100, "writes": 2, "comment": "abort twice in a row"},
+      {"op": "show", "offset": "48", "label": "last_status_after_double_abort"},
+      {"op": "apbw", "offset": "10", "value": "2"},
+      {"op": "apbr", "offset": "14", "mask": "73"},
+      {"op": "apbw", "offset": "40", "value": "7"},
+      {"op": "apbw", "offset": "10", "value": "1"},
+      {"op": "jobs", "jobs": [fw(6, "s", "r4", coset=1)]}])
+
+# rings of two and three entries
+small_bufs = {"src": buf(0x200000, 32, "random")}
+small_steps = []
+k = 0
+def small_job(k):
+    log_n = 1 + (k // 2) % 4
+    name = "d%d" % k
+    small_bufs[name] = buf(0x210000 + 0x1000 * k, 1 << log_n)
+    return {"type": "forward" if k % 3 else "inverse", "log_n": log_n, "layout": k % 2, "coset": int(k % 4 == 3),
+            "src": "d%d" % (k - 1) if k % 2 else "src", "dst": name, "expect": "DONE"}
+for _ in range(5):
+    small_steps.append({"op": "jobs", "jobs": [small_job(k)]})
+    k += 1
+small_steps += [{"op": "apbw", "offset": "10", "value": "0"}, {"op": "ring", "base": "180000", "size": 3},
+                {"op": "apbw", "offset": "10", "value": "1"}]
+for batch in (2, 2, 1, 2, 2, 1, 2):
+    jobs = []
+    for _ in range(batch):
+        jobs.append(small_job(k))
+        k += 1
+    small_steps.append({"op": "jobs", "jobs": jobs})
+case("small_rings", "a two-entry ring holding one job and a three-entry ring holding two, each wrapped several times with jobs reading earlier results",
+     {"lanes": 2, "log_onchip": 5, "field_w": 64}, [40, 20, 20, 1, 110], small_bufs, small_steps, ring={"base": "100000", "size": 2})
+
+# pointwise jobs reading the previous destination
+case("pointwise_chain", "pointwise jobs whose second source is the destination of the job before, chained with transforms",
+     {"lanes": 2, "log_onchip": 6, "field_w": 256}, [150, 30, 20, 1, 120],
+     {"a": buf(0x200000, 64, "random"), "b": buf(0x202000, 64, "random"), "x": buf(0x204000, 64, "random"),
+      "fa": buf(0x206000, 64), "fb": buf(0x208000, 64), "c": buf(0x20a000, 64), "d": buf(0x20c000, 64),
+      "e": buf(0x20e000, 64), "f": buf(0x210000, 64), "g": buf(0x212000, 64), "h": buf(0x214000, 64, "random"),
+      "i": buf(0x216000, 64), "j": buf(0x218000, 16), "k": buf(0x21a000, 64, "random"), "m": buf(0x21c000, 64, "random")},
+     [{"op": "jobs", "jobs": [
+         {"type": "forward", "log_n": 6, "src": "a", "dst": "fa", "expect": "DONE"},
+         {"type": "forward", "log_n": 6, "layout": 1, "src": "b", "dst": "fb", "expect": "DONE"},
+         {"type": "pointwise", "log_n": 6, "src": "fa", "src2": "fb", "dst": "c", "expect": "DONE"},
+         {"type": "inverse", "log_n": 6, "src": "c", "dst": "d", "expect": "DONE"},
+         {"type": "pointwise", "log_n": 6, "src": "x", "src2": "d", "dst": "e", "expect": "DONE"},
+         {"type": "forward", "log_n": 6, "coset": 1, "src": "e", "dst": "f", "expect": "DONE"},
+         {"type": "pointwise", "log_n": 6, "src": "f", "src2": "f", "dst": "g", "expect": "DONE"}]},
+      {"op": "jobs", "comment": "second source overlapping the previous destination only partly", "jobs": [
+         {"type": "forward", "log_n": 5, "src": "a", "dst": "h", "expect": "DONE"},
+         {"type": "pointwise", "log_n": 6, "src": "x", "src2": "h", "dst": "i", "expect": "DONE"},
+         {"type": "inverse", "log_n": 5, "layout": 1, "src": "b", "dst": "m", "dst_offset": 1024, "expect": "DONE"},
+         {"type": "pointwise", "log_n": 4, "src": "x", "src2": "m", "src2_offset": 768, "dst": "j", "expect": "DONE"},
+         {"type": "forward", "log_n": 6, "src": "a", "dst": "k", "expect": "DONE"},
+         {"type": "pointwise", "log_n": 6, "src": "x", "src2": "k", "dst": "k", "expect": "DONE"}]}])
+
+# two-lane performance
+# the specification sets no period for two lanes, so the bound is an upper limit, not a target: the issue cycles of one job
+# plus a load and a store that overlap nothing, at 80% ready, plus the read and write latency
+L2_ISSUE = (1 << 11) * 12 // 2
+L2_MOVE = 2 * (1 << 12) // 2 * 5 // 4
+L2_BOUND = L2_ISSUE + L2_MOVE + 150 + 20
+perf2_bufs = {"a": buf(0x400000, 4096, "random")}
+for i in range(5):
+    perf2_bufs["b%d" % i] = buf(0x600000 + 0x40000 * i, 4096)
+case("perf_l2_o12", "five back-to-back 2^12-point forward jobs at two lanes; the period is printed, bounded by %d cycles "
+     "(%d issue cycles plus a load and a store of %d beats at 80%% ready and the latencies), which is not a target" % (L2_BOUND, L2_ISSUE, 2048),
+     {"lanes": 2, "log_onchip": 12, "field_w": 256}, [150, 20, 20, 1, 130], perf2_bufs,
+     [{"op": "jobs", "jobs": [fw(12, "a", "b%d" % i, layout=i % 2) for i in range(5)]},
+      {"op": "period", "first": 2, "last": 4, "max": L2_BOUND}], final_check=False)
