@@ -534,10 +534,10 @@ case("same_dst_order", "pairs and triples of small jobs from different sources t
       {"op": "jobs", "jobs": [fw(1, "s4", "d3", 320)]}])
 
 # reset at points of a job's life
-# the idle counts place each reset in the named phase of the first job, which took 1904 cycles from BUSY to its status write
-# in a run of this case; the memory has no stalls, so the timing repeats, but the phase boundaries are estimated from the
-# latencies and are not observed by the testbench
-RESET_POINTS = [("descriptor fetch", 20), ("load", 330), ("compute", 900), ("store", 1700), ("status write", 1870)]
+# the idle counts place each reset in the named phase of a job, with a memory without stalls so that the timing repeats;
+# memory contents at the reset points confirmed the last three points in a run of this case, the first three are estimated
+RESET_POINTS = [("descriptor fetch", 20), ("load", 330), ("compute", 900), ("store", 1700),
+                ("wait for the last write response, just before the status write", 1825), ("status write", 1880)]
 reset_bufs = {"a": buf(0x200000, 256, "random"), "m": buf(0x208000, 256), "s": buf(0x210000, 64, "random")}
 reset_steps = [{"op": "jobs", "wait": False, "jobs": [fw(8, "a", "m")]},
                {"op": "poll", "offset": "14", "expect": "1", "mask": "1"},
@@ -563,7 +563,7 @@ for i, (phase, idle) in enumerate(RESET_POINTS):
         {"op": "ring", "base": "%x" % (0x100000 + 0x1000 * (i + 1)), "size": 3 + i},
         {"op": "apbw", "offset": "10", "value": "1"},
         {"op": "jobs", "jobs": [fw(6, "s", "r%d" % i, type="inverse" if i % 2 else "forward")]}]
-case("reset_points", "reset during the descriptor fetch, load, compute, store and status write of a 2^8-point job, each followed by an APB read in the first cycle, register checks, a new ring and a job",
+case("reset_points", "reset during the descriptor fetch, load, compute and store of a 2^8-point job, before and during its status write, each followed by an APB read in the first cycle, register checks, a new ring and a job",
      {"lanes": 1, "log_onchip": 8, "field_w": 16}, [150, 60, 0, 0, 70], reset_bufs, reset_steps)
 
 # coset and plain jobs of different sizes back to back
@@ -625,14 +625,16 @@ case("read_error_queued", "a read error in the middle of a load while a job of a
           {"type": "forward", "log_n": 5, "layout": 1, "src": "c", "dst": "d", "expect": "DONE"}]}])
 
 # abort at different moments
-# the first job took 2184 cycles from BUSY to its status write in a run of this case, and the store point lies inside the
-# estimated store phase of that timing; long write latency widens the store phase
-ABORT_STORE_IDLE = 1750
-case("abort_moments", "abort with a job loading, with a job storing, with the queue idle and twice in a row, each followed by a job",
+# the store points were found by reading the destination beats at several times in a run of this case; long write
+# latency widens the wait for the write responses
+ABORT_STORE_IDLE = 1975
+ABORT_RESPONSE_IDLE = 2150
+case("abort_moments", "abort with a job loading, storing or waiting for write responses, with the queue idle and twice in a row, each followed by a job",
      {"lanes": 1, "log_onchip": 8, "field_w": 16}, [150, 200, 0, 1, 100],
      {"a": buf(0x200000, 256, "random"), "m": buf(0x208000, 256), "b1": buf(0x210000, 256), "b2": buf(0x218000, 256),
       "b3": buf(0x220000, 256), "b4": buf(0x228000, 256), "b5": buf(0x230000, 256),
-      "s": buf(0x238000, 64, "random"), "r1": buf(0x23a000, 64), "r2": buf(0x23c000, 64), "r3": buf(0x23e000, 64), "r4": buf(0x240000, 64)},
+      "s": buf(0x238000, 64, "random"), "r1": buf(0x23a000, 64), "r2": buf(0x23c000, 64), "r3": buf(0x23e000, 64), "r4": buf(0x240000, 64),
+      "b6": buf(0x248000, 256), "r5": buf(0x250000, 64)},
      [{"op": "jobs", "wait": False, "jobs": [fw(8, "a", "m")]},
       {"op": "poll", "offset": "14", "expect": "1", "mask": "1"},
       {"op": "cycles", "label": "busy_seen"},
@@ -651,6 +653,12 @@ case("abort_moments", "abort with a job loading, with a job storing, with the qu
       {"op": "apbw", "offset": "40", "value": "7"},
       {"op": "apbw", "offset": "10", "value": "1"},
       {"op": "jobs", "jobs": [fw(6, "s", "r2", type="inverse")]},
+      {"op": "jobs", "wait": False, "jobs": [fw(8, "a", "b6", type="inverse", layout=1)]},
+      {"op": "abort", "in_flight": 1, "idle": ABORT_RESPONSE_IDLE, "comment": "abort while waiting for the write responses"},
+      {"op": "show", "offset": "48", "label": "last_status_after_response_abort"},
+      {"op": "apbw", "offset": "40", "value": "7"},
+      {"op": "apbw", "offset": "10", "value": "1"},
+      {"op": "jobs", "jobs": [fw(6, "s", "r5")]},
       {"op": "apbw", "offset": "10", "value": "2", "comment": "abort with the queue idle"},
       {"op": "check"},
       {"op": "apbr", "offset": "14", "mask": "73"},
