@@ -143,7 +143,7 @@ module bnt_cmd_queue
   logic                         swr_fail;
   logic                         retire;
   logic                         desc_fail;
-  logic        [     END_W-1:0] vec_len;
+  logic        [     END_W-1:0] vec_len_r;
   logic        [RING_IDX_W-1:0] fetch_index_next;
   logic        [RING_IDX_W-1:0] tail_next;
   logic                         source_overlap;
@@ -152,8 +152,7 @@ module bnt_cmd_queue
   job_status_t                  hold_status;
   job_status_t                  tail_result;
 
-  function automatic logic overlaps(input logic [END_W-1:0] a_start, input logic [END_W-1:0] a_end,
-                                    input logic [END_W-1:0] b_start, input logic [END_W-1:0] b_end);
+  function automatic logic overlaps(input logic [END_W-1:0] a_start, a_end, b_start, b_end);
     return a_start < b_end && b_start < a_end;
   endfunction
 
@@ -215,12 +214,13 @@ module bnt_cmd_queue
       hold_addr_r  <= i_ring_base + (AXI_ADDR_W'(fetch_index_r) << DESC_SHIFT);
     end
     if (i_desc_valid && !i_desc_last) beat0_r <= i_desc_data;
-    if (i_desc_valid && i_desc_last) desc_r <= desc_decode(raw_desc);
+    if (i_desc_valid && i_desc_last) begin
+      desc_r <= desc_decode(raw_desc);
+      vec_len_r <= END_W'(1'b1) << (beat0_r[DESC_CTRL_LSB+4+:LOG_N_W] + LOG_N_W'(SLOT_SHIFT));
+    end
   end
 
   // descriptor checks, two stages
-  assign vec_len = END_W'(1) << (desc_r.log_n + LOG_N_W'(SLOT_SHIFT));
-
   always_ff @(posedge i_clk) begin
     if (hold_r == HOLD_BEATS) begin
       bad_op_r <= desc_r.opcode == OP_RESERVED;
@@ -237,9 +237,9 @@ module bnt_cmd_queue
       /* verilator lint_on UNSIGNED */
       gen_hi_eq_r <= desc_r.coset_gen[SLOT_W-1:HALF_W] == FIELD_MODULUS[SLOT_W-1:HALF_W];
       gen_lo_lt_r <= desc_r.coset_gen[HALF_W-1:0] < FIELD_MODULUS[HALF_W-1:0];
-      src_end_r <= END_W'(desc_r.src) + vec_len;
-      dst_end_r <= END_W'(desc_r.dst) + vec_len;
-      src2_end_r <= END_W'(desc_r.src2) + vec_len;
+      src_end_r <= range_end(desc_r.src, vec_len_r);
+      dst_end_r <= range_end(desc_r.dst, vec_len_r);
+      src2_end_r <= range_end(desc_r.src2, vec_len_r);
     end
   end
 
@@ -328,9 +328,9 @@ module bnt_cmd_queue
   // entries
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      entry_state_r <= {JOB_SLOTS{ENTRY_FREE}};
+      for (int unsigned slot = 0; slot < JOB_SLOTS; slot++) entry_state_r[slot] <= ENTRY_FREE;
       fetch_seq_r <= '0;
-      tail_seq_r <= '0;
+      tail_seq_r  <= '0;
       in_flight_r <= '0;
     end else begin
       if (hold_r == HOLD_EMPTY && fetch_go) begin
@@ -428,6 +428,21 @@ module bnt_cmd_queue
   assign o_busy = in_flight_r != 0 || swr_wait_r;
   assign o_jobs = in_flight_r;
 
+  // a full-width add does not fit the cycle, so the upper half is formed for both carries
+  localparam int unsigned ADDR_HALF_W = AXI_ADDR_W / 2;
+
+  function automatic logic [END_W-1:0] range_end(input logic [AXI_ADDR_W-1:0] start,
+                                                 input logic [END_W-1:0] length);
+    logic [ADDR_HALF_W:0] low;
+    logic [END_W-ADDR_HALF_W-1:0] high;
+    logic [END_W-ADDR_HALF_W-1:0] high_carry;
+    low = {1'b0, start[ADDR_HALF_W-1:0]} + {1'b0, length[ADDR_HALF_W-1:0]};
+    high = (END_W - ADDR_HALF_W)'(start[AXI_ADDR_W-1:ADDR_HALF_W]) + length[END_W-1:ADDR_HALF_W];
+    high_carry = (END_W - ADDR_HALF_W)'(start[AXI_ADDR_W-1:ADDR_HALF_W]) +
+        length[END_W-1:ADDR_HALF_W] + 1'b1;
+    return {low[ADDR_HALF_W] ? high_carry : high, low[ADDR_HALF_W-1:0]};
+  endfunction
+
   // assertions
   a_occupancy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) in_flight_r <= 3'(JOBS_IN_FLIGHT));
@@ -452,7 +467,7 @@ module bnt_cmd_queue
 
   a_swr_from_tail :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      swr_start |-> tail_seq_r == SEQ_W'(fetch_seq_r - SEQ_W'(in_flight_r)));
+      swr_start |-> tail_seq_r == fetch_seq_r - SEQ_W'(in_flight_r));
 
   a_dfetch_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
