@@ -1,0 +1,20 @@
+[tasks]
+depth3
+depth4
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+depth3: read_slang --ignore-assertions --top bnt_fifo_formal -G WIDTH=8 -G DEPTH=3 bnt_fifo.sv bnt_fifo_formal.sv
+depth4: read_slang --ignore-assertions --top bnt_fifo_formal -G WIDTH=8 -G DEPTH=4 bnt_fifo.sv bnt_fifo_formal.sv
+read_verilog -formal -sv bnt_fifo_formal_check.sv
+prep -top bnt_fifo_formal_check
+
+[files]
+../../rtl/common/bnt_fifo.sv
+bnt_fifo_formal.sv
+bnt_fifo_formal_check.sv

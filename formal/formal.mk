@@ -1,0 +1,41 @@
+# formal proofs and their assertion twins in simulation, included by the Makefile
+
+SBY ?= sby
+FORMAL_BUILD ?= $(BUILD)/formal
+
+# proofs as unit.task, each task of formal/<unit>/<unit>.sby
+FORMAL_PROOFS := fifo.depth3 fifo.depth4
+
+# simulations as unit.name, parameters in FORMAL_SIM_PARAMS_<unit>.<name>
+FORMAL_SIMS := fifo.depth3 fifo.depth4 fifo.depth16
+
+FORMAL_SIM_FILES_fifo := rtl/common/bnt_fifo.sv formal/fifo/bnt_fifo_formal.sv \
+  formal/fifo/bnt_fifo_formal_sva.sv formal/fifo/bnt_fifo_formal_tb.sv
+FORMAL_SIM_TOP_fifo := bnt_fifo_formal_tb
+FORMAL_SIM_DUT_fifo := bnt_fifo
+FORMAL_SIM_PARAMS_fifo.depth3 := -GDEPTH=3
+FORMAL_SIM_PARAMS_fifo.depth4 := -GDEPTH=4
+FORMAL_SIM_PARAMS_fifo.depth16 := -GDEPTH=16
+
+.PHONY: formal formal-sim
+
+formal: $(addprefix formal-proof-,$(FORMAL_PROOFS))
+
+formal-sim: $(addprefix formal-sim-,$(FORMAL_SIMS))
+
+# sby exits with 0 on a pass only, and the status line is checked as well
+formal-proof-%:
+	$(eval unit := $(word 1,$(subst ., ,$*)))
+	$(eval task := $(word 2,$(subst ., ,$*)))
+	mkdir -p $(FORMAL_BUILD)
+	cd formal/$(unit) && $(SBY) -f -d $(abspath $(FORMAL_BUILD))/$* $(unit).sby $(task) \
+	  > $(abspath $(FORMAL_BUILD))/$*.log 2>&1 || (tail -20 $(abspath $(FORMAL_BUILD))/$*.log; false)
+	grep -q 'DONE (PASS, rc=0)' $(FORMAL_BUILD)/$*.log
+
+formal-sim-%:
+	$(eval unit := $(word 1,$(subst ., ,$*)))
+	mkdir -p $(FORMAL_BUILD)/sim
+	$(call SIM_RUN,$(FORMAL_SIM_TOP_$(unit)),$(FORMAL_SIM_DUT_$(unit)),$(SEED)) \
+	  $(FORMAL_SIM_FILES_$(unit)) $(FORMAL_SIM_PARAMS_$*) \
+	  > $(FORMAL_BUILD)/sim/$*.log 2>&1 || (tail -20 $(FORMAL_BUILD)/sim/$*.log; false)
+	grep -E '^$(unit): [1-9][0-9]* ' $(FORMAL_BUILD)/sim/$*.log
