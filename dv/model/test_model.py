@@ -344,3 +344,16 @@ def test_case_generates(name, tmp_path):
     params = dict(line.split("=", 1) for line in generator.params().split())
     assert set(params) == {"LANES", "LOG_ONCHIP", "FIELD_W", "MODULUS"}
     assert re.match(r"^256'h[0-9a-f]{64}$", params["MODULUS"])
+
+
+def test_abort_idle_and_repeat():
+    case = {"build": {"lanes": 1, "log_onchip": 4, "field_w": 16}, "ring": {"base": "100000", "size": 4},
+            "buffers": {"a": {"addr": "200000", "n": 4, "fill": "random"}, "b": {"addr": "201000", "n": 4}},
+            "steps": [{"op": "jobs", "wait": False, "jobs": [{"type": "forward", "log_n": 2, "src": "a", "dst": "b"}]},
+                      {"op": "abort", "in_flight": 1, "idle": 37, "writes": 2}]}
+    generator = gen_case.Generator(case, "abort_options")
+    generator.generate()
+    lines = generator.script().split("\n")
+    start = lines.index("poll 14 10 70 400000")
+    assert lines[start + 1 : start + 4] == ["idle 37", "apbw 10 2", "apbw 10 2"]
+    assert any(line.startswith("checkany ") for line in lines)
