@@ -4,10 +4,10 @@ SBY ?= sby
 FORMAL_BUILD ?= $(BUILD)/formal
 
 # proofs as unit.task, each task of formal/<unit>/<unit>.sby
-FORMAL_PROOFS := fifo.depth3 fifo.depth4
+FORMAL_PROOFS := fifo.depth3 fifo.depth4 dma.tags
 
 # simulations as unit.name, parameters in FORMAL_SIM_PARAMS_<unit>.<name>
-FORMAL_SIMS := fifo.depth3 fifo.depth4 fifo.depth16
+FORMAL_SIMS := fifo.depth3 fifo.depth4 fifo.depth16 dma.onchip4 dma.onchip6
 
 FORMAL_SIM_FILES_fifo := rtl/common/bnt_fifo.sv formal/fifo/bnt_fifo_formal.sv \
   formal/fifo/bnt_fifo_formal_sva.sv formal/fifo/bnt_fifo_formal_tb.sv
@@ -16,6 +16,14 @@ FORMAL_SIM_DUT_fifo := bnt_fifo
 FORMAL_SIM_PARAMS_fifo.depth3 := -GDEPTH=3
 FORMAL_SIM_PARAMS_fifo.depth4 := -GDEPTH=4
 FORMAL_SIM_PARAMS_fifo.depth16 := -GDEPTH=16
+
+FORMAL_SIM_FILES_dma := rtl/bnt_pkg.sv rtl/dma/bnt_dma_pkg.sv rtl/dma/bnt_dma_rd.sv \
+  formal/dma/bnt_dma_rd_formal.sv formal/dma/bnt_dma_rd_formal_sva.sv \
+  formal/dma/bnt_dma_rd_formal_tb.sv
+FORMAL_SIM_TOP_dma := bnt_dma_rd_formal_tb
+FORMAL_SIM_DUT_dma := bnt_dma_rd
+FORMAL_SIM_PARAMS_dma.onchip4 := -GLOG_ONCHIP=4
+FORMAL_SIM_PARAMS_dma.onchip6 := -GLOG_ONCHIP=6
 
 .PHONY: formal formal-sim
 
