@@ -3,11 +3,15 @@
 SBY ?= sby
 FORMAL_BUILD ?= $(BUILD)/formal
 
-# proofs as unit.task, each task of formal/<unit>/<unit>.sby
-FORMAL_PROOFS := fifo.depth3 fifo.depth4 dma.tags
+# proofs as unit.task, each a task of the unit's script in formal/<unit>
+FORMAL_PROOFS := fifo.depth3 fifo.depth4 dma.tags cmdq.ring5 mul.reduce mul.full
+FORMAL_SBY_fifo := fifo.sby
+FORMAL_SBY_dma := dma.sby
+FORMAL_SBY_cmdq := cmdq.sby
+FORMAL_SBY_mul := mont_mul.sby
 
 # simulations as unit.name, parameters in FORMAL_SIM_PARAMS_<unit>.<name>
-FORMAL_SIMS := fifo.depth3 fifo.depth4 fifo.depth16 dma.onchip4 dma.onchip6
+FORMAL_SIMS := fifo.depth3 fifo.depth4 fifo.depth16 dma.onchip4 dma.onchip6 cmdq.ring4 cmdq.ring9 mont_mul.w16
 
 FORMAL_SIM_FILES_fifo := rtl/common/bnt_fifo.sv formal/fifo/bnt_fifo_formal.sv \
   formal/fifo/bnt_fifo_formal_sva.sv formal/fifo/bnt_fifo_formal_tb.sv
@@ -25,6 +29,21 @@ FORMAL_SIM_DUT_dma := bnt_dma_rd
 FORMAL_SIM_PARAMS_dma.onchip4 := -GLOG_ONCHIP=4
 FORMAL_SIM_PARAMS_dma.onchip6 := -GLOG_ONCHIP=6
 
+FORMAL_SIM_FILES_cmdq := rtl/bnt_pkg.sv rtl/cmdq/bnt_cmd_queue.sv \
+  formal/cmdq/bnt_cmd_queue_formal.sv formal/cmdq/bnt_cmd_queue_formal_sva.sv \
+  formal/cmdq/bnt_cmd_queue_formal_tb.sv
+FORMAL_SIM_TOP_cmdq := bnt_cmd_queue_formal_tb
+FORMAL_SIM_DUT_cmdq := bnt_cmd_queue
+FORMAL_SIM_PARAMS_cmdq.ring4 := -GRING_SIZE=4
+FORMAL_SIM_PARAMS_cmdq.ring9 := -GRING_SIZE=9
+
+# the multiplier's proof harness is in formal/mul, its assertion twins in formal/mont_mul
+FORMAL_SIM_FILES_mont_mul := rtl/bnt_pkg.sv -F rtl/mont_mul.f formal/mul/bnt_mont_mul_formal.sv \
+  formal/mont_mul/bnt_mont_mul_formal_sva.sv formal/mont_mul/bnt_mont_mul_formal_tb.sv
+FORMAL_SIM_TOP_mont_mul := bnt_mont_mul_formal_tb
+FORMAL_SIM_DUT_mont_mul := bnt_mont_mul
+FORMAL_SIM_PARAMS_mont_mul.w16 :=
+
 .PHONY: formal formal-sim
 
 formal: $(addprefix formal-proof-,$(FORMAL_PROOFS))
@@ -36,7 +55,7 @@ formal-proof-%:
 	$(eval unit := $(word 1,$(subst ., ,$*)))
 	$(eval task := $(word 2,$(subst ., ,$*)))
 	mkdir -p $(FORMAL_BUILD)
-	cd formal/$(unit) && $(SBY) -f -d $(abspath $(FORMAL_BUILD))/$* $(unit).sby $(task) \
+	cd formal/$(unit) && $(SBY) -f -d $(abspath $(FORMAL_BUILD))/$* $(FORMAL_SBY_$(unit)) $(task) \
 	  > $(abspath $(FORMAL_BUILD))/$*.log 2>&1 || (tail -20 $(abspath $(FORMAL_BUILD))/$*.log; false)
 	grep -q 'DONE (PASS, rc=0)' $(FORMAL_BUILD)/$*.log
 
