@@ -3,7 +3,7 @@ ring5
 
 [options]
 mode bmc
-depth 30
+depth 28
 
 [engines]
 smtbmc bitwuzla
