@@ -154,7 +154,7 @@ point is missing from this table.
      - a read burst starts before an older burst of another ID, or a beat
        arrives while a burst of another ID is partly returned
    * - ``stall``
-     - rready, wready, arready, awready, bready
+     - rready, wready, arready, awready
      - a valid signal is high and its ready low
    * - ``jobs_in_flight``
      - three
@@ -182,5 +182,52 @@ point is missing from this table.
      - a descriptor fetch goes to a lower address than the previous one
        with no ring reprogramming or reset between them
 
-The module also prints the largest number of read bursts outstanding at
-once, for information only.
+The module also prints, for information only, the largest number of read
+bursts outstanding at once and the number of cycles in which
+``o_axi_bready`` held back a write response. The specification allows the
+block to hold ``o_axi_bready`` low but does not require it, so it is not a
+cover point.
+
+Code coverage
+-------------
+
+``make coverage`` builds ``tb_top`` with Verilator at every parameter set
+that its cases use, with line coverage (``--coverage-line``) and the cover
+module, runs the cases in parallel, merges the data files with
+``verilator_coverage`` and reports every file under ``rtl/``. It fails
+when a case fails, when a case leaves no coverage data, when line or branch
+coverage of the RTL is below 90%, or when a cover point bin is zero. The
+case list is ``COVERAGE_CASES`` in ``dv/coverage/coverage.mk``. The
+merged data, an annotated copy of each source and the list of uncovered
+lines and branches are written to ``build/coverage/report``.
+
+Verilator places a coverage point on every block of statements. A point
+lists the source lines of its block, and it is either a line point (a
+plain block, a case item or an ``else if`` arm) or a branch point (the
+taken and not-taken arm of an ``if``, including an ``else`` that is not
+written, and both arms of a ``?:``). The report counts them as follows.
+
+- Points are merged over instances and over builds, so a point counts as
+  hit when it was hit in any instance of its module at any parameter set.
+- A line is counted when at least one point lists it, and it is covered
+  when every point that lists it was hit.
+- A branch is a branch point, a case item or an ``else if`` arm. Each
+  counts once and is covered when hit.
+- Code in a generate branch that no build elaborates has no points, so it
+  is in neither count. The macro mapping of ``bnt_ram_1r1w``, which is
+  elaborated only in synthesis, is such code.
+- Concurrent assertions carry no points.
+
+Toggle coverage is reported, without a limit, when the target runs with
+``COVERAGE_TOGGLE=1``.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/exclusions.txt`` lists every excluded region with its
+reason, and the report prints, for each, how many points it removed and
+how many of those were hit. Two kinds of code are excluded: checker state
+under ``ifndef SYNTHESIS`` that exists only to feed assertions, and the
+package's constant functions that compute parameters, widths and
+multiplier constants during elaboration and are never called while the
+simulation runs. An exclusion that matches no line fails the run.

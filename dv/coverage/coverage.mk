@@ -6,13 +6,13 @@ COVERAGE_TOGGLE ?= 0
 COVERAGE_MIN_LINE ?= 90
 COVERAGE_MIN_BRANCH ?= 90
 
-# one case or more per build the cases use, chosen for coverage of the RTL
-COVERAGE_CASES ?= sweep_w16_o6_l1 sweep_w256_o6_l4 sweep_w32_o5_l2 sweep_w64_o4_l4 \
-  sweep_w16_o8_l4 abort append_while_busy axi_read_error axi_write_error bad_desc bad_root \
-  bad_root_w16 disable_in_flight enable_gate high_address interrupt mixed_stream \
-  non_canonical non_canonical_w16 pointwise_w16_l4 pointwise_w256_l1 queue_fetch_error \
-  queue_status_error random_w16_o6_l2 random_w32_o7_l4 random_w64_o5_l4 registers \
-  reset_traffic ring_wrap roundtrip_w256
+# one case or more per build, chosen for coverage of the RTL and the cover points with few
+# builds, because a build takes longer than the runs
+COVERAGE_CASES ?= sweep_w16_o6_l1 interrupt bad_root_w16 non_canonical_w16 \
+  axi_write_error random_w16_o6_l2 high_address small_rings pointwise_w16_l4 \
+  abort abort_moments reset_points disable_in_flight random_w32_o7_l4 \
+  registers bad_desc axi_read_error enable_gate append_while_busy non_canonical bad_root \
+  roundtrip_w256 random_w256_o6_l1 queue_fetch_error queue_status_error
 
 COVERAGE_FLAGS := --coverage-line --coverage-user $(if $(filter 1,$(COVERAGE_TOGGLE)),--coverage-toggle)
 COVERAGE_VLT_BUILD = $(TOP_VLT_BUILD) $(COVERAGE_FLAGS) -j $(COVERAGE_BUILD_JOBS) dv/tb/bnt_cover.sv

@@ -360,7 +360,6 @@ module bnt_cover
     print_bin("stall", "wready", stall_wready);
     print_bin("stall", "arready", stall_arready);
     print_bin("stall", "awready", stall_awready);
-    print_bin("stall", "bready", stall_bready);
     print_bin("jobs_in_flight", "three", jobs_three);
     print_bin("irq", "set", irq_set);
     print_bin("irq", "cleared", irq_cleared);
@@ -371,6 +370,7 @@ module bnt_cover
     print_bin("apb", "slverr", apb_slverr);
     print_bin("ring", "wrap", ring_wrap);
     $display("cover_info reads_outstanding_max %0d", reads_outstanding_max);
+    $display("cover_info bready_low_cycles %0d", stall_bready);
   end
 
 endmodule
