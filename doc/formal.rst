@@ -109,6 +109,9 @@ reset, the reset cycle included.
 
 The multiplier depth of 26 is ``MUL_LATENCY`` plus three, so operands
 entering in the first cycles after reset reach the output inside the bound.
+In the command queue harness a fourth job in flight first becomes possible
+at step 25 (found with the deliberate bug below), so the bound of 28 covers
+states with three jobs in flight but only a few cycles of them.
 
 Environments
 ------------
@@ -139,7 +142,8 @@ Running
 -------
 
 ``make formal`` runs every proof and fails on a failed or undecided proof
-and on any tool error. ``make formal-sim`` runs the harnesses under their
+and on any tool error. A proof still running after ``FORMAL_TIMEOUT``
+seconds (900 by default) is stopped and fails. ``make formal-sim`` runs the harnesses under their
 random testbenches (20,000 cycles each) with the twins bound in; each run
 also fails when it saw too little traffic, such as no tracked FIFO entry
 leaving the queue or never three jobs in flight.
@@ -184,7 +188,7 @@ project.
    * - ``bnt_cmd_queue``
      - fetch allowed with three jobs in flight
      - ``cmdq_in_flight``
-     - not run
+     - ``cmdq_in_flight`` fails at step 25
    * - ``bnt_mont_mul``
      - final subtraction of the reduction removed
      - ``mul_bound``

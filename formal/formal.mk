@@ -2,6 +2,8 @@
 
 SBY ?= sby
 FORMAL_BUILD ?= $(BUILD)/formal
+# wall-clock limit of one proof in seconds, a proof cut off by it fails
+FORMAL_TIMEOUT ?= 900
 
 # proofs as unit.task, each a task of the unit's script in formal/<unit>
 FORMAL_PROOFS := fifo.depth3 fifo.depth4 dma.tags cmdq.ring5 mul.reduce mul.full
@@ -55,7 +57,7 @@ formal-proof-%:
 	$(eval unit := $(word 1,$(subst ., ,$*)))
 	$(eval task := $(word 2,$(subst ., ,$*)))
 	mkdir -p $(FORMAL_BUILD)
-	cd formal/$(unit) && $(SBY) -f -d $(abspath $(FORMAL_BUILD))/$* $(FORMAL_SBY_$(unit)) $(task) \
+	cd formal/$(unit) && timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(abspath $(FORMAL_BUILD))/$* $(FORMAL_SBY_$(unit)) $(task) \
 	  > $(abspath $(FORMAL_BUILD))/$*.log 2>&1 || (tail -20 $(abspath $(FORMAL_BUILD))/$*.log; false)
 	grep -q 'DONE (PASS, rc=0)' $(FORMAL_BUILD)/$*.log
 
