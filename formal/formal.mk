@@ -6,14 +6,18 @@ FORMAL_BUILD ?= $(BUILD)/formal
 FORMAL_TIMEOUT ?= 900
 
 # proofs as unit.task, each a task of the unit's script in formal/<unit>
-FORMAL_PROOFS := fifo.depth3 fifo.depth4 dma.tags cmdq.ring5 mul.reduce mul.full
+FORMAL_PROOFS := fifo.depth3 fifo.depth4 dma.tags cmdq.ring5 seq.owners mul.reduce mul.full
 FORMAL_SBY_fifo := fifo.sby
 FORMAL_SBY_dma := dma.sby
 FORMAL_SBY_cmdq := cmdq.sby
+FORMAL_SBY_seq := seq.sby
 FORMAL_SBY_mul := mont_mul.sby
 
 # simulations as unit.name, parameters in FORMAL_SIM_PARAMS_<unit>.<name>
-FORMAL_SIMS := fifo.depth3 fifo.depth4 fifo.depth16 dma.onchip4 dma.onchip6 cmdq.ring4 cmdq.ring9 mont_mul.w16
+FORMAL_SIMS := fifo.depth3 fifo.depth4 fifo.depth16 dma.onchip4 dma.onchip6 cmdq.ring4 cmdq.ring9 seq.in_order mont_mul.w16
+
+# runs that fail on a known issue of the design, kept out of formal-sim
+FORMAL_SIMS_KNOWN := seq.any_slot
 
 FORMAL_SIM_FILES_fifo := rtl/common/bnt_fifo.sv formal/fifo/bnt_fifo_formal.sv \
   formal/fifo/bnt_fifo_formal_sva.sv formal/fifo/bnt_fifo_formal_tb.sv
@@ -39,6 +43,13 @@ FORMAL_SIM_DUT_cmdq := bnt_cmd_queue
 FORMAL_SIM_PARAMS_cmdq.ring4 := -GRING_SIZE=4
 FORMAL_SIM_PARAMS_cmdq.ring9 := -GRING_SIZE=9
 
+FORMAL_SIM_FILES_seq := rtl/bnt_pkg.sv rtl/seq/bnt_seq.sv formal/seq/bnt_seq_formal.sv \
+  formal/seq/bnt_seq_formal_sva.sv formal/seq/bnt_seq_formal_tb.sv
+FORMAL_SIM_TOP_seq := bnt_seq_formal_tb
+FORMAL_SIM_DUT_seq := bnt_seq
+FORMAL_SIM_PARAMS_seq.in_order := -GANY_SLOT=0
+FORMAL_SIM_PARAMS_seq.any_slot := -GANY_SLOT=1
+
 # the multiplier's proof harness is in formal/mul, its assertion twins in formal/mont_mul
 FORMAL_SIM_FILES_mont_mul := rtl/bnt_pkg.sv -F rtl/mont_mul.f formal/mul/bnt_mont_mul_formal.sv \
   formal/mont_mul/bnt_mont_mul_formal_sva.sv formal/mont_mul/bnt_mont_mul_formal_tb.sv
@@ -46,11 +57,13 @@ FORMAL_SIM_TOP_mont_mul := bnt_mont_mul_formal_tb
 FORMAL_SIM_DUT_mont_mul := bnt_mont_mul
 FORMAL_SIM_PARAMS_mont_mul.w16 :=
 
-.PHONY: formal formal-sim
+.PHONY: formal formal-sim formal-sim-known
 
 formal: $(addprefix formal-proof-,$(FORMAL_PROOFS))
 
 formal-sim: $(addprefix formal-sim-,$(FORMAL_SIMS))
+
+formal-sim-known: $(addprefix formal-sim-,$(FORMAL_SIMS_KNOWN))
 
 # sby exits with 0 on a pass only, and the status line is checked as well
 formal-proof-%:

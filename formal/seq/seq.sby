@@ -1,0 +1,20 @@
+[tasks]
+owners
+
+[options]
+mode bmc
+depth 20
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang --ignore-assertions --top bnt_seq_formal bnt_pkg.sv bnt_seq.sv bnt_seq_formal.sv
+read_verilog -formal -sv bnt_seq_formal_check.sv
+prep -top bnt_seq_formal_check
+
+[files]
+../../rtl/bnt_pkg.sv
+../../rtl/seq/bnt_seq.sv
+bnt_seq_formal.sv
+bnt_seq_formal_check.sv
