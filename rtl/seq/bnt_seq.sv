@@ -603,7 +603,9 @@ module bnt_seq
 
   a_sp_distinct :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cmp_go && st_valid_r |-> sp_buf_r[cmp_slot] != st_req_r.buf_sel);
+      cmp_go |-> sp_busy_r[sp_buf_r[cmp_slot]] && read_count_r < 2'(BUFS) &&
+      !(read_count_r != 0 && read_queue_r[read_head_r] == sp_buf_r[cmp_slot]) &&
+      !(st_valid_r && st_req_r.buf_sel == sp_buf_r[cmp_slot]));
 
   a_pointer_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
