@@ -1,8 +1,9 @@
 Bandoneon-NTT formal proofs
 ===========================
 
-Four units are proved with SymbiYosys at small builds: the FIFO, the tag
-pool of the read DMA, the command queue and the Montgomery multiplier. Each
+Five units are proved with SymbiYosys at small builds: the FIFO, the tag
+pool of the read DMA, the command queue, the buffer ownership of the
+sequencer and the Montgomery multiplier. Each
 proof wraps the unit in a harness that drives it from free inputs, keeps its
 own reference state and computes one flag per property. A small check
 module asserts the flags. Every property is also written as concurrent SVA
@@ -14,8 +15,9 @@ assertions only. The units' own concurrent assertions use implications, so
 the proofs read the RTL with assertions ignored and those assertions are
 checked in the simulation runs instead. The harnesses read a few internal
 registers by hierarchical name where a property concerns internal state
-(the tag pool's free bits, the descriptor tag's busy flag, and the
-descriptor response held by the command queue).
+(the tag pool's free bits, the descriptor tag's busy flag, the descriptor
+response held by the command queue, and the sequencer's early finish and
+abort flush, which give buffers back without a port event).
 
 Properties
 ----------
@@ -90,6 +92,21 @@ reset, the reset cycle included.
      - bounded, depth 28
      - smtbmc bitwuzla
      - ``cmdq_in_flight``
+   * - ``seq_scratchpad``: a load never takes a scratchpad buffer that
+       another job holds, and every compute and store uses the buffer its
+       own job loaded
+     - ``bnt_seq``, ``LANES`` 1, ``LOG_ONCHIP`` 4, ``FIELD_W`` 16
+     - bounded, depth 20
+     - smtbmc bitwuzla
+     - ``seq_sp_take``, ``seq_sp_compute``, ``seq_sp_store``
+   * - ``seq_twiddle``: a table build or a second-source load never takes a
+       twiddle buffer that another job holds, and every compute reads stage
+       and factor tables its own job built
+     - ``bnt_seq``, ``LANES`` 1, ``LOG_ONCHIP`` 4
+     - bounded, depth 20
+     - smtbmc bitwuzla
+     - ``seq_tw_take``, ``seq_tw_load``, ``seq_tw_stages``,
+       ``seq_tw_factors``
    * - output bound ``o_c < MODULUS``
      - ``bnt_mont_mul``, ``FIELD_W`` 16, ``MODULUS`` 0x3001
      - bounded, depth 26
@@ -138,6 +155,15 @@ sequencer takes jobs at any time and returns the results of running jobs in
 any order, with the ring index in the result's index field. ``i_enable`` and
 ``i_abort`` are free, and status writes always end with OKAY.
 
+The sequencer receives resident jobs of every kind with free wait masks,
+and takes slots in job order, as the command queue hands them out. Table
+builds, loads, computes and stores end in any order, each exactly once. A
+store ends only after its buffer has been read, and table builds and loads
+may report a bad root or an AXI error. ``i_abort`` is free. A buffer is
+held from the request that first writes it until the store has read it (a
+scratchpad buffer) or the job's compute is done (a twiddle buffer), or until
+the job fails early or is flushed.
+
 Running
 -------
 
@@ -159,6 +185,8 @@ leaving the queue or never three jobs in flight.
      - ``LOG_ONCHIP`` 4 and 6
    * - command queue
      - rings of 4 and 9 entries
+   * - sequencer
+     - slots in job order
    * - multiplier
      - ``FIELD_W`` 16
 
@@ -189,6 +217,10 @@ project.
      - fetch allowed with three jobs in flight
      - ``cmdq_in_flight``
      - ``cmdq_in_flight`` fails at step 25
+   * - ``bnt_seq``
+     - load issued without checking that the next scratchpad buffer is free
+     - ``seq_sp_take``, ``seq_sp_compute``, ``seq_sp_store``
+     - ``seq_scratchpad`` fails at step 12
    * - ``bnt_mont_mul``
      - final subtraction of the reduction removed
      - ``mul_bound``
@@ -197,6 +229,20 @@ project.
 Known issues
 ------------
 
+* ``bnt_seq`` stores a job twice when a slot is reused early. A job fails
+  before compute (AXI error on its load) and is reported while the store
+  pointer still waits on an earlier job's store. The slot is free at once,
+  so a new job may take it. When the store pointer reaches the failed job's
+  place it reads the slot's state, which is now the new job's, and does not
+  skip. The new job is stored at the old place and again at its own, and
+  its scratchpad buffer is read after it has been given back. ``make
+  formal-sim-known`` (``seq.any_slot``, seed 1, jobs in any free slot) shows
+  it after about 13,700 cycles: ``seq_sp_store`` and ``seq_tw_stages`` fail,
+  and so do the unit's own ``a_tw_owner_active`` and ``a_tw_done_expected``. The command
+  queue hands out slots in order and reuses a slot only after its status
+  write, which comes after the stores of all earlier jobs, so the full
+  block should not reach this. That was reasoned from the RTL, not proved.
+  The proof and the ``seq.in_order`` run use in-order slots.
 * The command queue's own assertion ``a_job_stable`` fails in simulation when
   ``i_abort`` rises the cycle after a job was offered and not taken: the
   queue withdraws ``o_job_valid`` on abort, which the assertion does not
