@@ -475,11 +475,12 @@ module bnt_cmd_queue
       o_dfetch_addr
   ));
 
+  // an abort withdraws the offered job, which then ends as aborted
   a_job_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_job_valid && !i_job_ready && !i_abort |=> o_job_valid && $stable(
+      o_job_valid && !i_job_ready |=> i_abort || (o_job_valid && $stable(
       o_job
-  ));
+  )));
 
   a_swr_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -159,8 +159,8 @@ module bnt_seq
   slot_mask_t                                st_pending;
 
   // job acceptance
-  assign o_job_ready = !claim_valid_r && !abort_r && !active_r[i_job.slot] &&
-      wr_ptr_r - st_ptr_r < ORDER_W'(JOB_SLOTS);
+  always_comb
+    o_job_ready = !slot_queued(i_job.slot) && !claim_valid_r && !abort_r && !active_r[i_job.slot];
   assign accept = i_job_valid && o_job_ready;
 
   // twiddle buffer claims, strictly in job order and all at once
@@ -575,6 +575,21 @@ module bnt_seq
   assign o_cmp = cmp_req_r;
   assign o_st_valid = st_valid_r;
   assign o_st = st_req_r;
+
+  // A failed job is reported and frees its slot before the store pointer has skipped it, so a
+  // slot still in the store window is not handed out again.
+  function automatic logic slot_queued(input logic [JOB_ID_W-1:0] slot);
+    logic [ORDER_W-1:0] count;
+    logic queued;
+    count  = wr_ptr_r - st_ptr_r;
+    queued = count >= ORDER_W'(JOB_SLOTS);
+    for (int unsigned entry = 0; entry < JOB_SLOTS; entry++) begin
+      if (ORDER_W'(entry) < count && order_r[st_ptr_r[JOB_ID_W-1:0]+JOB_ID_W'(entry)] == slot) begin
+        queued = 1'b1;
+      end
+    end
+    return queued;
+  endfunction
 
   // assertions
   if (!(LANES inside {1, 2, 4}) || LOG_ONCHIP < 4 || LOG_ONCHIP > 12) begin : g_bad_params
