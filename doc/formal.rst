@@ -3,9 +3,9 @@ Bandoneon-NTT formal proofs
 
 Five units are proved with SymbiYosys at small builds: the FIFO, the tag
 pool of the read DMA, the command queue, the buffer ownership of the
-sequencer and the Montgomery multiplier. Each
-proof wraps the unit in a harness that drives it from free inputs, keeps its
-own reference state and computes one flag per property. A small check
+sequencer and the Montgomery multiplier. Each proof wraps the unit in a
+harness that drives it from free inputs, keeps its own reference state and
+computes one flag per property. A small check
 module asserts the flags. Every property is also written as concurrent SVA
 in a bind file, and the same harness runs in the simulator under a random
 testbench that checks those assertions.
@@ -95,7 +95,8 @@ reset, the reset cycle included.
    * - ``seq_scratchpad``: a load never takes a scratchpad buffer that
        another job holds, and every compute and store uses the buffer its
        own job loaded
-     - ``bnt_seq``, ``LANES`` 1, ``LOG_ONCHIP`` 4, ``FIELD_W`` 16
+     - ``bnt_seq``, ``LANES`` 1, ``LOG_ONCHIP`` 4, ``FIELD_W`` 16, slots in
+       job order and any free slot
      - bounded, depth 20
      - smtbmc bitwuzla
      - ``seq_sp_take``, ``seq_sp_compute``, ``seq_sp_store``
@@ -155,8 +156,9 @@ sequencer takes jobs at any time and returns the results of running jobs in
 any order, with the ring index in the result's index field. ``i_enable`` and
 ``i_abort`` are free, and status writes always end with OKAY.
 
-The sequencer receives resident jobs of every kind with free wait masks,
-and takes slots in job order, as the command queue hands them out. Table
+The sequencer receives resident jobs of every kind with free wait masks.
+The ``owners`` task gives slots in job order, as the command queue hands
+them out, and the ``any_slot`` task lets a job take any free slot. Table
 builds, loads, computes and stores end in any order, each exactly once. A
 store ends only after its buffer has been read, and table builds and loads
 may report a bad root or an AXI error. ``i_abort`` is free. A buffer is
@@ -169,10 +171,12 @@ Running
 
 ``make formal`` runs every proof and fails on a failed or undecided proof
 and on any tool error. A proof still running after ``FORMAL_TIMEOUT``
-seconds (900 by default) is stopped and fails. ``make formal-sim`` runs the harnesses under their
-random testbenches (20,000 cycles each) with the twins bound in; each run
-also fails when it saw too little traffic, such as no tracked FIFO entry
-leaving the queue or never three jobs in flight.
+seconds (900 by default) is stopped and fails.
+
+``make formal-sim`` runs the harnesses under their random testbenches
+(20,000 cycles each) with the twins bound in. Each run also fails when it
+saw too little traffic, such as no tracked FIFO entry leaving the queue or
+never three jobs in flight.
 
 .. list-table::
    :header-rows: 1
@@ -186,7 +190,7 @@ leaving the queue or never three jobs in flight.
    * - command queue
      - rings of 4 and 9 entries
    * - sequencer
-     - slots in job order
+     - slots in job order, and any free slot
    * - multiplier
      - ``FIELD_W`` 16
 
@@ -229,31 +233,9 @@ project.
 Known issues
 ------------
 
-* ``bnt_seq`` stores a job twice when a slot is reused early. A job fails
-  before compute (AXI error on its load) and is reported while the store
-  pointer still waits on an earlier job's store. The slot is free at once,
-  so a new job may take it. When the store pointer reaches the failed job's
-  place it reads the slot's state, which is now the new job's, and does not
-  skip. The new job is stored at the old place and again at its own, and
-  its scratchpad buffer is read after it has been given back. ``make
-  formal-sim-known`` (``seq.any_slot``, seed 1, jobs in any free slot) shows
-  it after about 13,700 cycles: ``seq_sp_store`` and ``seq_tw_stages`` fail,
-  and so do the unit's own ``a_tw_owner_active`` and ``a_tw_done_expected``. The command
-  queue hands out slots in order and reuses a slot only after its status
-  write, which comes after the stores of all earlier jobs, so the full
-  block should not reach this. That was reasoned from the RTL, not proved.
-  The proof and the ``seq.in_order`` run use in-order slots.
-* The command queue's own assertion ``a_job_stable`` fails in simulation when
-  ``i_abort`` rises the cycle after a job was offered and not taken: the
-  queue withdraws ``o_job_valid`` on abort, which the assertion does not
-  allow. The command queue testbench therefore raises abort only while no
-  job is offered. ``ABORT_ANY=1`` on ``bnt_cmd_queue_formal_tb`` lifts this
-  and shows the failure.
 * ``bnt_fifo`` at ``DEPTH`` 16, the depth used for write bursts, is not
   proved. The unbounded proof did not finish in 10 minutes and a bounded
   proof stalled at step 19, so this build runs in simulation only.
 * Status write errors and ``i_ring_reset`` are outside the command queue
   environment, because a failed status write makes its job run again and
   write its status a second time.
-* The ownership of scratchpad and twiddle buffers in ``bnt_seq`` has no
-  proof.

@@ -6,7 +6,8 @@ FORMAL_BUILD ?= $(BUILD)/formal
 FORMAL_TIMEOUT ?= 900
 
 # proofs as unit.task, each a task of the unit's script in formal/<unit>
-FORMAL_PROOFS := fifo.depth3 fifo.depth4 dma.tags cmdq.ring5 seq.owners mul.reduce mul.full
+FORMAL_PROOFS := fifo.depth3 fifo.depth4 dma.tags cmdq.ring5 seq.owners seq.any_slot \
+  mul.reduce mul.full
 FORMAL_SBY_fifo := fifo.sby
 FORMAL_SBY_dma := dma.sby
 FORMAL_SBY_cmdq := cmdq.sby
@@ -14,10 +15,8 @@ FORMAL_SBY_seq := seq.sby
 FORMAL_SBY_mul := mont_mul.sby
 
 # simulations as unit.name, parameters in FORMAL_SIM_PARAMS_<unit>.<name>
-FORMAL_SIMS := fifo.depth3 fifo.depth4 fifo.depth16 dma.onchip4 dma.onchip6 cmdq.ring4 cmdq.ring9 seq.in_order mont_mul.w16
-
-# runs that fail on a known issue of the design, kept out of formal-sim
-FORMAL_SIMS_KNOWN := seq.any_slot
+FORMAL_SIMS := fifo.depth3 fifo.depth4 fifo.depth16 dma.onchip4 dma.onchip6 cmdq.ring4 cmdq.ring9 seq.in_order seq.any_slot \
+  mont_mul.w16
 
 FORMAL_SIM_FILES_fifo := rtl/common/bnt_fifo.sv formal/fifo/bnt_fifo_formal.sv \
   formal/fifo/bnt_fifo_formal_sva.sv formal/fifo/bnt_fifo_formal_tb.sv
@@ -57,13 +56,11 @@ FORMAL_SIM_TOP_mont_mul := bnt_mont_mul_formal_tb
 FORMAL_SIM_DUT_mont_mul := bnt_mont_mul
 FORMAL_SIM_PARAMS_mont_mul.w16 :=
 
-.PHONY: formal formal-sim formal-sim-known
+.PHONY: formal formal-sim
 
 formal: $(addprefix formal-proof-,$(FORMAL_PROOFS))
 
 formal-sim: $(addprefix formal-sim-,$(FORMAL_SIMS))
-
-formal-sim-known: $(addprefix formal-sim-,$(FORMAL_SIMS_KNOWN))
 
 # sby exits with 0 on a pass only, and the status line is checked as well
 formal-proof-%:

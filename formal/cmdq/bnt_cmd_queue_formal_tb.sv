@@ -2,8 +2,7 @@ module bnt_cmd_queue_formal_tb
   import bnt_pkg::*;
 #(
     parameter int unsigned RING_SIZE = 5,
-    parameter int unsigned CYCLES = 20000,
-    parameter bit ABORT_ANY = 1'b0
+    parameter int unsigned CYCLES = 20000
 );
 
   localparam int unsigned PHASE_CYCLES = 500;
@@ -91,9 +90,7 @@ module bnt_cmd_queue_formal_tb
       end
       @(negedge clk);
       enable = ($urandom_range(49, 0) != 0);
-      // the queue's own a_job_stable assertion fails on an abort that follows an offered job,
-      // so abort comes only while no job is offered unless ABORT_ANY is set
-      abort = ($urandom_range(299, 0) == 0) && (ABORT_ANY || !u_harness.job_valid);
+      abort = ($urandom_range(299, 0) == 0);
       head_step = ($urandom_range(3, 0) == 0);
       dfetch_ready = ($urandom_range(99, 0) < ready_percent);
       desc_go = ($urandom_range(99, 0) < ready_percent);

@@ -1,5 +1,6 @@
 [tasks]
 owners
+any_slot
 
 [options]
 mode bmc
@@ -9,7 +10,8 @@ depth 20
 smtbmc bitwuzla
 
 [script]
-read_slang --ignore-assertions --top bnt_seq_formal bnt_pkg.sv bnt_seq.sv bnt_seq_formal.sv
+owners: read_slang --ignore-assertions --top bnt_seq_formal bnt_pkg.sv bnt_seq.sv bnt_seq_formal.sv
+any_slot: read_slang --ignore-assertions --top bnt_seq_formal -G ANY_SLOT=1 bnt_pkg.sv bnt_seq.sv bnt_seq_formal.sv
 read_verilog -formal -sv bnt_seq_formal_check.sv
 prep -top bnt_seq_formal_check
 
