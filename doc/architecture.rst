@@ -49,7 +49,9 @@ Job flow
 --------
 
 The command queue fetches a descriptor while fewer than three jobs are in
-flight, checks it and gives it a slot, which is the ring index modulo four.
+flight, checks it and gives it a slot, which is its sequence number modulo
+four. The ring index is not used, because with a ring size that is not a
+multiple of four two jobs in flight could share it.
 A bad descriptor is completed by the queue without reaching the sequencer.
 Every other job is handed to the sequencer together with two slot masks.
 ``wait_load`` names the earlier jobs whose destination overlaps one of its
