@@ -96,27 +96,27 @@ reset, the reset cycle included.
        another job holds, and every compute and store uses the buffer its
        own job loaded
      - ``bnt_seq``, ``LANES`` 1, ``LOG_ONCHIP`` 4, ``FIELD_W`` 16, slots in
-       job order and any free slot
-     - bounded, depth 20
+       job order (``owners``) and any free slot (``any_slot``)
+     - bounded, depth 20 (``owners``) and 16 (``any_slot``)
      - smtbmc bitwuzla
      - ``seq_sp_take``, ``seq_sp_compute``, ``seq_sp_store``
    * - ``seq_twiddle``: a table build or a second-source load never takes a
        twiddle buffer that another job holds, and every compute reads stage
        and factor tables its own job built
-     - ``bnt_seq``, ``LANES`` 1, ``LOG_ONCHIP`` 4
-     - bounded, depth 20
+     - ``bnt_seq``, ``LANES`` 1, ``LOG_ONCHIP`` 4, both tasks
+     - bounded, depth 20 and 16
      - smtbmc bitwuzla
      - ``seq_tw_take``, ``seq_tw_load``, ``seq_tw_stages``,
        ``seq_tw_factors``
    * - output bound ``o_c < MODULUS``
      - ``bnt_mont_mul``, ``FIELD_W`` 16, ``MODULUS`` 0x3001
-     - bounded, depth 26
+     - bounded, depth 26, not closed
      - smtbmc bitwuzla
      - ``mul_bound``
    * - identity ``o_c * 2^16 == a * b mod MODULUS`` and the output valid
        ``MUL_LATENCY`` cycles after the input valid
      - ``bnt_mont_mul``, ``FIELD_W`` 16
-     - bounded, depth 26
+     - bounded, depth 26, not closed
      - smtbmc bitwuzla
      - ``mul_identity``, ``mul_latency``
    * - reduction stage alone
@@ -127,6 +127,7 @@ reset, the reset cycle included.
 
 The multiplier depth of 26 is ``MUL_LATENCY`` plus three, so operands
 entering in the first cycles after reset reach the output inside the bound.
+That proof has not closed yet (see known issues).
 In the command queue harness a fourth job in flight first becomes possible
 at step 25 (found with the deliberate bug below), so the bound of 28 covers
 states with three jobs in flight but only a few cycles of them.
@@ -232,6 +233,13 @@ project.
 
 Known issues
 ------------
+
+* The multiplier proof (``mul.full``) does not close. Steps up to 23 pass
+  in under a minute, but step 24, the first with a valid output, was still
+  undecided after 19 minutes in a stand-alone run, and ``make formal`` stops
+  it after ``FORMAL_TIMEOUT``. ``make formal`` therefore fails until this
+  proof is split or reduced. The reduction stage alone (``mul.reduce``)
+  passes, and the multiplier's twins pass in simulation.
 
 * ``bnt_fifo`` at ``DEPTH`` 16, the depth used for write bursts, is not
   proved. The unbounded proof did not finish in 10 minutes and a bounded

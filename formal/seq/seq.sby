@@ -4,7 +4,8 @@ any_slot
 
 [options]
 mode bmc
-depth 20
+owners: depth 20
+any_slot: depth 16
 
 [engines]
 smtbmc bitwuzla
