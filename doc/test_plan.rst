@@ -226,8 +226,25 @@ Exclusions
 
 ``dv/coverage/exclusions.txt`` lists every excluded region with its
 reason, and the report prints, for each, how many points it removed and
-how many of those were hit. Two kinds of code are excluded: checker state
-under ``ifndef SYNTHESIS`` that exists only to feed assertions, and the
-package's constant functions that compute parameters, widths and
-multiplier constants during elaboration and are never called while the
-simulation runs. An exclusion that matches no line fails the run.
+how many of those were hit. Three kinds of code are excluded.
+
+- Checker state under ``ifndef SYNTHESIS`` that exists only to feed
+  assertions.
+- Conditions computed only for assertions (the address generator's bank
+  and interlock checks, the scratchpad's bank conflict function). Their
+  failure arms run only when an assertion fails.
+- The package's constant functions, which compute parameters, widths and
+  multiplier constants during elaboration and are never called while the
+  simulation runs.
+
+An exclusion that matches no line fails the run.
+
+Known misses
+~~~~~~~~~~~~
+
+``dv/coverage/known_misses.txt`` lists cover point bins that no case can
+hit, each with its reason. A listed bin that stays at zero does not fail
+the run, and the report prints it with its reason. The only entry is
+``stall rready``: the read DMA drives ``o_axi_rready`` high in every cycle
+outside reset, so the memory cannot see a read data stall. The
+specification allows the stall but does not require it.

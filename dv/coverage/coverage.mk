@@ -15,7 +15,11 @@ COVERAGE_CASES ?= sweep_w16_o6_l1 interrupt bad_root_w16 non_canonical_w16 \
   roundtrip_w256 random_w256_o6_l1 queue_fetch_error queue_status_error
 
 COVERAGE_FLAGS := --coverage-line --coverage-user $(if $(filter 1,$(COVERAGE_TOGGLE)),--coverage-toggle)
-COVERAGE_VLT_BUILD = $(TOP_VLT_BUILD) $(COVERAGE_FLAGS) -j $(COVERAGE_BUILD_JOBS) dv/tb/bnt_cover.sv
+# Compile the model without optimization. The generated code of the 256-bit multiplier takes
+# gcc over twenty minutes a file at -Os, far longer than the runs it would speed up.
+COVERAGE_CFLAGS := -MAKEFLAGS 'OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0'
+COVERAGE_VLT_BUILD = $(TOP_VLT_BUILD) $(COVERAGE_FLAGS) $(COVERAGE_CFLAGS) -j $(COVERAGE_BUILD_JOBS) \
+  dv/tb/bnt_cover.sv
 COVERAGE_VLT_RUN = $(TOP_VLT_RUN) +verilator+coverage+file+{script}.dat
 
 .PHONY: coverage
@@ -27,6 +31,7 @@ coverage:
 	  --timeout $(CASE_TIMEOUT) --build "$(COVERAGE_VLT_BUILD)" --run "$(COVERAGE_VLT_RUN)" \
 	  --only $(COVERAGE_CASES) || status=1; \
 	$(PYTHON) dv/coverage/coverage_report.py --out $(COVERAGE_OUT) --cases $(COVERAGE_CASES) \
-	  --exclusions dv/coverage/exclusions.txt --plan doc/test_plan.rst \
+	  --exclusions dv/coverage/exclusions.txt --known-misses dv/coverage/known_misses.txt \
+	  --plan doc/test_plan.rst \
 	  --min-line $(COVERAGE_MIN_LINE) --min-branch $(COVERAGE_MIN_BRANCH) || status=1; \
 	exit $$status

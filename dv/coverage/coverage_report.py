@@ -26,6 +26,7 @@ def parse_args():
     parser.add_argument("--cases", nargs="+", required=True)
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--plan", required=True)
+    parser.add_argument("--known-misses", help="cover point bins known to be missed, with reasons")
     parser.add_argument("--rtl", default="rtl")
     parser.add_argument("--min-line", type=float, default=90.0)
     parser.add_argument("--min-branch", type=float, default=90.0)
@@ -244,8 +245,28 @@ def plan_points(path):
     return points
 
 
+def read_known_misses(path):
+    known = {}
+    if not path:
+        return known
+    for number, line in enumerate(Path(path).read_text().splitlines(), 1):
+        text = line.strip()
+        if not text or text.startswith("#"):
+            continue
+        parts = text.split(None, 2)
+        if len(parts) < 3:
+            raise RuntimeError(f"{path}:{number}: a known miss needs a point, a bin and a reason")
+        known[(parts[0], parts[1])] = parts[2]
+    return known
+
+
 def cover_points(args, logs):
     problems = []
+    try:
+        known = read_known_misses(args.known_misses)
+    except RuntimeError as error:
+        known = {}
+        problems.append(str(error))
     hits = {}
     order = []
     for case, text in logs.items():
@@ -271,11 +292,18 @@ def cover_points(args, logs):
     seen = {point for point, _ in order}
     print("cover points")
     for point, bin_name in order:
-        print(f"  {point} {bin_name} {hits[(point, bin_name)]}")
-        if hits[(point, bin_name)] == 0:
+        count = hits[(point, bin_name)]
+        note = ""
+        if (point, bin_name) in known:
+            note = f" (known miss: {known[(point, bin_name)]})" if count == 0 else " (hit, listed as a known miss)"
+        print(f"  {point} {bin_name} {count}{note}")
+        if count == 0 and (point, bin_name) not in known:
             problems.append(f"cover point {point} bin {bin_name} never hit")
     for name, value in sorted((n, v) for (p, n), v in hits.items() if p == "info"):
         print(f"  (info) {name} {value}")
+    for point, bin_name in known:
+        if (point, bin_name) not in hits:
+            problems.append(f"known miss {point} {bin_name} is not a counted bin")
     for point in planned:
         if point not in seen:
             problems.append(f"cover point {point} of the test plan is not counted by the testbench")
