@@ -216,7 +216,10 @@ written, and both arms of a ``?:``). The report counts them as follows.
 - Code in a generate branch that no build elaborates has no points, so it
   is in neither count. The macro mapping of ``bnt_ram_1r1w``, which is
   elaborated only in synthesis, is such code.
-- Concurrent assertions carry no points.
+- Concurrent assertions and continuous assignments carry no points, so
+  files made only of them (``bnt_top.sv``, ``bnt_lane_prefix_adder.sv``
+  and the multiplier's leaf, low-half and product files) show no points.
+  Toggle coverage is the only measure of that logic.
 
 Toggle coverage is reported, without a limit, when the target runs with
 ``COVERAGE_TOGGLE=1``.
@@ -248,3 +251,115 @@ the run, and the report prints it with its reason. The only entry is
 ``stall rready``: the read DMA drives ``o_axi_rready`` high in every cycle
 outside reset, so the memory cannot see a read data stall. The
 specification allows the stall but does not require it.
+
+Results
+~~~~~~~
+
+The figures below were measured by ``make coverage`` with the case list
+in ``dv/coverage/coverage.mk``: 25 cases over nine builds, all passing,
+in 4 minutes 19 seconds on 8 cores. Files with no points are omitted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Lines
+     - Branches
+   * - ``agen/bnt_agen.sv``
+     - 208/208
+     - 69/69
+   * - ``bnt_pkg.sv``
+     - 27/33
+     - 4/6
+   * - ``cmdq/bnt_cmd_queue.sv``
+     - 173/175
+     - 91/93
+   * - ``common/bnt_fifo.sv``
+     - 11/11
+     - 12/12
+   * - ``common/bnt_ram_1r1w.sv``
+     - 4/4
+     - 4/4
+   * - ``csr/bnt_csr.sv``
+     - 108/108
+     - 56/56
+   * - ``dma/bnt_dma_rd.sv``
+     - 182/184
+     - 65/66
+   * - ``dma/bnt_dma_wr.sv``
+     - 128/128
+     - 52/52
+   * - ``lane/*``
+     - 50/50
+     - 14/14
+   * - ``mul/*``
+     - 26/26
+     - 4/4
+   * - ``seq/bnt_seq.sv``
+     - 270/270
+     - 146/146
+   * - ``spad/bnt_spad.sv``
+     - 54/54
+     - 8/8
+   * - ``twiddle/bnt_twiddle.sv``
+     - 212/229
+     - 85/94
+   * - ``twiddle/bnt_twiddle_ram.sv``
+     - 49/49
+     - 8/8
+   * - total
+     - 1502/1529 (98.2%)
+     - 618/632 (97.8%)
+
+Every cover point bin was hit except the known miss ``stall rready``.
+Toggle coverage was measured once, on one build (``LANES=1``,
+``LOG_ONCHIP=6``, ``FIELD_W=16``) with the four cases of that build, by
+``make coverage COVERAGE_TOGGLE=1`` with ``COVERAGE_CASES`` set to them:
+49651 of 73534 toggle points (67.5%). The full case list has not been run
+with toggle coverage.
+
+Uncovered code
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lines
+     - Code
+     - Reason
+   * - ``bnt_pkg.sv`` 295 to 301
+     - ``bitrev12``
+     - called by no module
+   * - ``bnt_cmd_queue.sv`` 183
+     - default arm of the descriptor hold state
+     - every state has its own arm
+   * - ``bnt_cmd_queue.sv`` 416
+     - ``QERR_INFO.RESP`` taken from an earlier beat
+     - needs a descriptor fetch whose first beat has an error response and
+       whose last beat is OKAY, which the testbench memory cannot produce
+       because it gives one response to a whole burst
+   * - ``bnt_dma_rd.sv`` 198 to 199
+     - the read address generator stopped before the end of a load
+     - no case ends a load while its read addresses are still being
+       issued, for example an abort during the load of a 2^LOG_ONCHIP-point
+       job with frequent ``i_axi_arready`` stalls
+   * - ``bnt_twiddle.sv`` 206 to 208, 229 to 230, 237 to 246, 350
+     - root squaring and factor set-up for N above 2^LOG_ONCHIP
+     - ``CAPS.MAX_LOG_N`` does not exceed ``LOG_ONCHIP`` in the current
+       build, which accepts resident sizes only
+   * - ``bnt_twiddle.sv`` 439
+     - default arm of the operand select
+     - every operand code has its own arm
+
+Gaps
+----
+
+- Four-step transforms (above 2^LOG_ONCHIP points) have no case, because
+  the current build rejects them as bad descriptors.
+- No case has a descriptor fetch with different responses on its two
+  beats.
+- The block never stalls read data, so ``o_axi_rready`` low is not tested.
+- The unit testbenches are not part of the coverage figures, and the
+  coverage list leaves out the cases of the builds with
+  ``LOG_ONCHIP=12``, the 2^12-point performance cases and the field-corner
+  cases, which add build time and were not measured for coverage.
