@@ -292,15 +292,6 @@ package bnt_pkg;
     return m;
   endfunction
 
-  function automatic logic [11:0] bitrev12(input logic [11:0] x, input int unsigned n);
-    logic [11:0] r;
-    r = '0;
-    for (int i = 0; i < 12; i++) begin
-      if (i < n) r[i] = x[n-1-i];
-    end
-    return r;
-  endfunction
-
   // multiplier constants
 
   localparam int unsigned MUL_TREE_LEVELS_PER_STAGE = 4;
