@@ -1,6 +1,8 @@
 SHELL := /bin/bash
 
 include tools/tools.mk
+include dv/coverage/coverage.mk
+include formal/formal.mk
 
 BUILD ?= build
 PYTHON ?= python3
