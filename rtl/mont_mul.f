@@ -1,3 +1,4 @@
+common/bnt_prefix_adder.sv
 mul/bnt_mul_delay.sv
 mul/bnt_mul_tree.sv
 mul/bnt_mul_adder.sv

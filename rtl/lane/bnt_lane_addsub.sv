@@ -79,7 +79,7 @@ module bnt_lane_addsub #(
     for (genvar adder = 0; adder < ADDERS; adder++) begin : g_adder
       logic [SPAN-1:0] chunk_sum;
 
-      bnt_lane_prefix_adder #(
+      bnt_prefix_adder #(
           .WIDTH(SPAN)
       ) u_adder (
           .i_a    (a_in[adder][HIGH-1:LOW]),

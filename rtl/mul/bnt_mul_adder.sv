@@ -39,7 +39,15 @@ module bnt_mul_adder
       assign carry_in = g_stage[stage-1].carry_r;
     end
 
-    assign chunk_sum = {1'b0, a_in[HI-1:LO]} + {1'b0, b_in[HI-1:LO]} + {{SPAN{1'b0}}, carry_in};
+    bnt_prefix_adder #(
+        .WIDTH(SPAN)
+    ) u_chunk (
+        .i_a    (a_in[HI-1:LO]),
+        .i_b    (b_in[HI-1:LO]),
+        .i_carry(carry_in),
+        .o_sum  (chunk_sum[SPAN-1:0]),
+        .o_carry(chunk_sum[SPAN])
+    );
 
     always_comb begin
       a_nxt = a_in;

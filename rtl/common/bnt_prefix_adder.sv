@@ -1,4 +1,4 @@
-module bnt_lane_prefix_adder #(
+module bnt_prefix_adder #(
     parameter int unsigned WIDTH = 64
 ) (
     input  logic [WIDTH-1:0] i_a,
