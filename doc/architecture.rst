@@ -126,10 +126,16 @@ Twiddle tables
 
 A twiddle buffer has 2^LOG_ONCHIP entries in four banks. The table of
 stage ``s`` holds w_s^j at entry 2^s + j for j below 2^s, where w_s has
-order 2^(s+1). The stage roots come from the squaring chain of the root
-check, and each table is then filled with interleaved power chains: a
-doubling ladder produces the first K powers and K independent chains
-step by w_s^K, so the multiplier takes one product per cycle. Entry ``e``
+order 2^(s+1). The largest table is built by a doubling ladder. Round
+``m`` squares the current power, which gives the next round's power and,
+in its last round, the value that the root check compares with -1, and
+multiplies the entries already built by that power to fill the next 2^m
+entries. From the fifth round on a round holds at least ``MUL_LATENCY``
+independent products, so the multiplier takes one product per cycle. The
+smaller tables are copies of every 2^k-th entry of the largest one,
+multiplied by the Montgomery form of 1 so that every write comes from the
+multiplier. The tables of a 2^12-point job take 4,269 cycles (measured by
+``make test-twiddle``). Entry ``e``
 is placed in bank ``{e[2]^e[1], e[2]^e[0]}``. The lanes of an issue group
 then read distinct banks, or the same entry, which is read once and
 broadcast. A factor table holds one factor per scratchpad address.
@@ -137,15 +143,23 @@ broadcast. A factor table holds one factor per scratchpad address.
 Montgomery multiplier
 ---------------------
 
-The multiplier computes Ma = A·B with three Karatsuba levels, Mb as the
-low half of Ma_lo·Q from the CSD digits of Q, and the result from one
-tree that adds Ma_hi, the CSD rows of Mb·P above column ``FIELD_W`` and
+The multiplier computes Ma = A·B with three Karatsuba levels down to 27
+leaf tiles of 35 x 35 bits, Mb as the low half of Ma_lo·Q from the CSD
+digits of Q, and the result from one tree that adds Ma_hi, the CSD rows of Mb·P above column ``FIELD_W`` and
 the top columns of the low half with a rounding constant, followed by one
 conditional subtraction of the modulus. The reference document "How to
 optimize Montgomery modular multiplication on FPGA" (section 2.2) ends its
 fourth step with a reduction modulo P. The multiplier instead shifts by
 ``FIELD_W`` exactly and subtracts the modulus at most once, which is the
 correct form.
+
+Each leaf tile resolves its own product with a carry-propagate add before
+the 125 signed leaf terms are recombined in one compressor tree, which
+halves the rows of that tree. A pipeline stage holds four levels of 3:2
+compressors or one carry-propagate add of up to 136 bits, built as a
+Kogge-Stone prefix adder because synthesis otherwise chains the carries.
+The latency is 23 cycles at every field width, and narrow builds pad
+their output to it.
 
 Four-step transforms
 --------------------

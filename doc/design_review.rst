@@ -46,8 +46,9 @@ First review
      - Each twiddle buffer has an owner. A coset job holds both buffers
        until it ends, and the next build waits. The four-step interlock is
        not built.
-     - ``roundtrip_w256`` (coset and inverse coset jobs back to back); the
-       four-step part is open
+     - ``roundtrip_w256``, ``coset_mix_w64_l4``, ``coset_mix_w16_l1``
+       (coset, inverse coset and plain jobs back to back); the four-step
+       part is open
    * - R4
      - Table seeds built by dependent multiplications cost a multiplier
        latency per seed.
@@ -63,15 +64,17 @@ First review
      - wrong result
      - Only the failing job ends with an error. Later jobs are never
        restarted.
-     - ``axi_write_error`` (a write error followed by a job that completes
-       normally); the in-place variant is open
+     - ``write_error_chain`` (a write error on the last burst of one job,
+       followed by an in-place job and a job of another size, which both
+       complete), ``axi_write_error``
    * - R6
      - A pointwise job read a buffer before the forward job writing it had
        issued its writes.
      - wrong result
      - A job whose source overlaps the destination of an earlier job in
        flight reads nothing until that job's writes are acknowledged.
-     - ``mixed_stream``, ``append_while_busy``, ``random_w16_o6_l2``
+     - ``mixed_stream``, ``append_while_busy``, ``pointwise_chain``,
+       ``random_w16_o6_l2``
    * - R7
      - With two descriptors in the queue, back-to-back 2^12-point jobs
        could not overlap load, compute and store.
@@ -83,7 +86,8 @@ First review
        batch, and the wrong index was reported.
      - wrong status
      - The index is the lowest over the whole source.
-     - ``non_canonical`` for resident jobs; the four-step path is open
+     - ``non_canonical``, ``non_canonical_spread`` for resident jobs; the
+       four-step path is open
    * - R9
      - An inverse coset 2^20-point job needed about 8,192 twiddle products
        per 6,656-cycle batch.
@@ -177,4 +181,4 @@ Second review
        takes one store at a time and ends it only when every response is
        in, which orders such writes by itself. A probe that removed the
        sequencer's check therefore passed every case.
-     - ``mixed_stream``
+     - ``mixed_stream``, ``same_dst_order``
