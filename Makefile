@@ -45,10 +45,13 @@ ASAP7_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 REQUIRED_TOOLS := $(SIM_TOOL) $(SYNTH_TOOL) $(VERILATOR) $(SLANG) $(PYTHON) $(CC)
 
-.PHONY: all check-tools lint elab test test-model test-units test-mul test-top test-verilator \
+.PHONY: all check check-tools lint elab test test-model test-units test-mul test-top test-verilator \
   synth synth-mul mutants clean
 
 all: lint elab test
+
+# what CI runs
+check: lint elab test coverage formal formal-sim mutants
 
 check-tools:
 	@for tool in $(REQUIRED_TOOLS); do \
