@@ -155,8 +155,10 @@ Second review
      - hang
      - Twiddle buffers are granted in job order, and a job claims every
        buffer it needs at once.
-     - ``mixed_stream`` and the random cases for the grant order;
-       multi-chunk pointwise jobs are not built
+     - ``coset_mix_w64_l4``, ``coset_mix_w16_l1`` (coset jobs claiming two
+       buffers between plain jobs); the sequencer ownership proof
+       (``make formal``, ``seq.owners``); multi-chunk pointwise jobs are not
+       built
    * - S4
      - The coset column table of a 2^21-point job did not fit beside the
        2^12-point stage tables.
