@@ -21,6 +21,8 @@ ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "mutants" / "table.csv"
 HEADING = ("# Deliberate test bugs. Each row is one fault planted in a copy of the "
            "tree by mutants.py run, never in the product.\n")
+WAIVERS = ROOT / "mutants" / "waivers.csv"
+MAX_WAIVERS = 2
 FIELDS = ["id", "unit", "file", "line", "operator", "old", "new", "test"]
 
 MUL_FILES = ["rtl/bnt_pkg.sv", "-F", "rtl/mont_mul.f"]
@@ -271,7 +273,26 @@ def run(args):
         print(f"{row['id']:>3} {row['unit']:<10} {row['file']}:{row['line']} "
               f"{row['operator']:<18} {row['test']}: {outcome}")
     print("mutants: " + ", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items())))
-    return 0 if counts.get("killed", 0) == len(rows) else 1
+
+    # a survivor passes only when it is waived with a reason, two at the most
+    waivers = read_waivers()
+    waived = [row["id"] for row, outcome in zip(rows, outcomes)
+              if outcome == "survived" and row["id"] in waivers]
+    for row_id in waived:
+        print(f"mutants: {row_id} survived, waived: {waivers[row_id]}")
+    if len(waivers) > MAX_WAIVERS:
+        print(f"mutants: {len(waivers)} waivers, at most {MAX_WAIVERS} are allowed")
+        return 1
+    return 0 if counts.get("killed", 0) + len(waived) == len(rows) else 1
+
+
+def read_waivers():
+    waivers = {}
+    if WAIVERS.exists():
+        with open(WAIVERS, newline="") as handle:
+            for row in csv.DictReader(line for line in handle if not line.startswith("#")):
+                waivers[row["id"]] = row["reason"]
+    return waivers
 
 
 def main():
