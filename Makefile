@@ -50,8 +50,12 @@ REQUIRED_TOOLS := $(SIM_TOOL) $(SYNTH_TOOL) $(VERILATOR) $(SLANG) $(PYTHON) $(CC
 
 all: lint elab test
 
-# what CI runs
-check: lint elab test coverage formal formal-sim mutants
+# what CI runs: the Verilator builds of coverage and the mutant runs are heavy, so each
+# of them waits for the steps before it
+check:
+	$(MAKE) lint elab test formal formal-sim
+	$(MAKE) coverage
+	$(MAKE) mutants
 
 check-tools:
 	@for tool in $(REQUIRED_TOOLS); do \

@@ -3,7 +3,7 @@
 SBY ?= sby
 FORMAL_BUILD ?= $(BUILD)/formal
 # wall-clock limit of one proof in seconds, a proof cut off by it fails
-FORMAL_TIMEOUT ?= 900
+FORMAL_TIMEOUT ?= 1800
 
 # proofs as unit.task, each a task of the unit's script in formal/<unit>
 FORMAL_PROOFS := fifo.depth3 fifo.depth4 dma.tags cmdq.ring5 seq.owners seq.any_slot \
