@@ -65,8 +65,8 @@ make check
 ```
 
 This is the command that CI runs (`.ci/run`, which also installs the
-Python packages it needs). It runs, in order, `lint`, `elab`, `test`,
-`coverage`, `formal`, `formal-sim` and `mutants`. The tools behind each
+Python packages it needs). It runs `lint`, `elab`, `test`, `formal` and
+`formal-sim` side by side, then `coverage`, then `mutants`. The tools behind each
 target, with their versions, are listed in [tools/README.rst](tools/README.rst).
 
 | Target | What it runs |
@@ -99,6 +99,8 @@ ready signals withheld on a random 20% of cycles where the case says so.
 | full design, 4 lanes, 2^12 scratchpad, slow corner, 3,125 ps | worst setup slack -200.7 ps, 1,277,282 cells, 336,400 um^2 | no negative slack | `make synth` |
 | line and branch coverage of `rtl/` | 98.2% lines, 97.8% branches | at least 90% | `make coverage` |
 | top-level cases | 55 passed, 0 failed | all pass | `make test` |
+| deliberate test bugs (30 rows of `mutants/table.csv`) | 29 killed, 1 survived and waived with its reason in `mutants/waivers.csv` | every row killed, at most two waived | `make mutants` |
+| proofs | 7 passed (2 unbounded, 5 bounded at depths 8 to 28), 1 not decided (`mul.full`) | every proof passes | `make formal` |
 
 Synthesis slacks are by ideal clocks, before any repair, as the synthesis
 script reports them. The failing paths of the full design are the write
