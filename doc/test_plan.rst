@@ -269,8 +269,8 @@ in 4 minutes 19 seconds on 8 cores. Files with no points are omitted.
      - 208/208
      - 69/69
    * - ``bnt_pkg.sv``
-     - 27/33
-     - 4/6
+     - 27/27
+     - 4/4
    * - ``cmdq/bnt_cmd_queue.sv``
      - 173/175
      - 91/93
@@ -308,8 +308,8 @@ in 4 minutes 19 seconds on 8 cores. Files with no points are omitted.
      - 49/49
      - 8/8
    * - total
-     - 1502/1529 (98.2%)
-     - 618/632 (97.8%)
+     - 1502/1523 (98.6%)
+     - 618/630 (98.1%)
 
 Every cover point bin was hit except the known miss ``stall rready``.
 Toggle coverage was measured once, on one build (``LANES=1``,
@@ -327,9 +327,6 @@ Uncovered code
    * - Lines
      - Code
      - Reason
-   * - ``bnt_pkg.sv`` 295 to 301
-     - ``bitrev12``
-     - called by no module
    * - ``bnt_cmd_queue.sv`` 183
      - default arm of the descriptor hold state
      - every state has its own arm

@@ -97,7 +97,7 @@ ready signals withheld on a random 20% of cycles where the case says so.
 | multiplier latency | 23 cycles | at most 36 | `make test-mul` |
 | multiplier, 256 bits, slow corner, 3,125 ps | worst setup slack -4.7 ps, 195,557 cells, 30,122 um^2 | no negative slack | `make synth-mul` |
 | full design, 4 lanes, 2^12 scratchpad, slow corner, 3,125 ps | worst setup slack -200.7 ps, 1,277,282 cells, 336,400 um^2 | no negative slack | `make synth` |
-| line and branch coverage of `rtl/` | 98.2% lines, 97.8% branches | at least 90% | `make coverage` |
+| line and branch coverage of `rtl/` | 98.6% lines, 98.1% branches | at least 90% | `make coverage` |
 | top-level cases | 55 passed, 0 failed | all pass | `make test` |
 | deliberate test bugs (30 rows of `mutants/table.csv`) | 29 killed, 1 survived and waived with its reason in `mutants/waivers.csv` | every row killed, at most two waived | `make mutants` |
 | proofs | 7 passed (2 unbounded, 5 bounded at depths 8 to 28), 1 not decided (`mul.full`) | every proof passes | `make formal` |
