@@ -66,7 +66,8 @@ make check
 
 This is the command that CI runs (`.ci/run`, which also installs the
 Python packages it needs). It runs `lint`, `elab`, `test`, `formal` and
-`formal-sim` side by side, then `coverage`, then `mutants`. The tools behind each
+`formal-sim` side by side, then `coverage`, then `mutants`. It took 30
+minutes on an 8-core machine in a clean clone. The tools behind each
 target, with their versions, are listed in [tools/README.rst](tools/README.rst).
 
 | Target | What it runs |
