@@ -87,7 +87,12 @@ package bnt_pkg;
     logic [JOB_SLOTS-1:0] wait_store;
   } job_t;
 
-  // dma transfer between memory and a scratchpad or twiddle buffer
+  // four-step column tiles are eight elements (256 bytes) wide
+  localparam int unsigned TILE_LOG_W = 3;
+
+  // dma transfer between memory and a scratchpad or twiddle buffer. A tile transfer moves
+  // 2^log_rows rows of eight elements at a pitch of 2^log_pitch elements, and element j of
+  // row r sits at scratchpad address {j, r}.
   typedef struct packed {
     logic [JOB_ID_W-1:0]   slot;
     logic [AXI_ADDR_W-1:0] addr;
@@ -95,6 +100,10 @@ package bnt_pkg;
     logic                  buf_sel;
     logic                  to_twiddle;
     logic                  bitrev;
+    logic                  tile;
+    logic [LOG_N_W-1:0]    log_rows;
+    logic [LOG_N_W-1:0]    log_pitch;
+    logic [INDEX_W-1:0]    index_base;
   } dma_req_t;
 
   typedef struct packed {
@@ -113,6 +122,11 @@ package bnt_pkg;
     logic [SLOT_W-1:0]   factor_start;
     logic [SLOT_W-1:0]   factor_step;
     logic                factor_bitrev;
+    logic [LOG_N_W-1:0]  pre_squares;
+    logic                stream_en;
+    logic [LOG_N_W-1:0]  stream_squares;
+    logic [LOG_N_W-1:0]  stream_log_wrap;
+    logic [LOG_N_W-1:0]  stream_log_batches;
   } tw_req_t;
 
   // compute pass over one scratchpad buffer
@@ -120,6 +134,7 @@ package bnt_pkg;
     logic [JOB_ID_W-1:0] slot;
     logic                buf_sel;
     logic [LOG_N_W-1:0]  log_n;
+    logic [LOG_N_W-1:0]  log_m;
     logic                dif;
     logic                pre_scale;
     logic                post_scale;
@@ -128,6 +143,7 @@ package bnt_pkg;
     logic [SLOT_W-1:0]   scale_const;
     logic                stage_buf;
     logic                factor_buf;
+    logic                factor_wait;
   } cmp_req_t;
 
   typedef enum logic [1:0] {
