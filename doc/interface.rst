@@ -357,6 +357,16 @@ Registers
      - WO
      - 0
      - [0] CLEAR, write 1 to zero every performance counter
+   * - 0x078
+     - ``PERF_SCALE_OPS_LO``
+     - RO
+     - 0
+     - lane issue slots used by scale and pointwise products, bits 31:0
+   * - 0x07C
+     - ``PERF_SCALE_OPS_HI``
+     - RO
+     - 0
+     - bits 63:32
 
 ``STATUS.BUSY`` is set while any job is in flight or a status write is
 outstanding. ``STATUS.QUEUE_ERROR`` is set by a queue error and cleared
@@ -372,7 +382,9 @@ A performance counter is 64 bits wide and wraps. Its two halves are not
 read atomically, so software reads HI, LO and HI again. A clear in the
 same cycle as an increment leaves the counter at zero.
 ``PERF_LANE_OPS`` adds, in every cycle, the number of lanes that issue a
-butterfly or a product.
+butterfly or a product, and ``PERF_SCALE_OPS`` the number of lanes that
+issue a scale or pointwise product. Butterfly slots are the difference of
+the two.
 
 A C header with these offsets and fields is in ``sw/bnt_regs.h``.
 
@@ -586,6 +598,9 @@ holds.
   pointwise job above 2^LOG_ONCHIP elements) has a source or second source
   range that overlaps its destination range while the two start addresses
   differ.
+- A transform above 2^LOG_ONCHIP points has LAYOUT 0 or COSET 1, or a
+  pointwise job has more than 2^LOG_ONCHIP elements (not supported by this
+  build).
 
 Ordering between jobs
 ---------------------
@@ -666,10 +681,28 @@ Transform sizes and layouts
 ---------------------------
 
 Transforms up to 2^LOG_ONCHIP points are resident. A larger transform runs
-as a four-step transform through memory in two or three passes, reading
-its source once and reading and writing its destination in place, and
-takes either layout. Pointwise jobs above 2^LOG_ONCHIP elements run in
-chunks of 2^LOG_ONCHIP elements.
+as a four-step transform through memory in two passes up to
+2^(2 x LOG_ONCHIP - 3) points and in three passes above that. The first
+pass reads the source and writes the destination, and every later pass
+reads and writes the destination in place, so the destination holds
+intermediate values while the job runs. A pass starts only after every
+write of the previous pass has its B response. Column passes move tiles of
+eight adjacent elements (256 bytes, one four-beat burst) of every row at
+the row pitch, and row passes move whole rows.
+
+A four-step transform runs alone. It starts when every earlier job has
+completed, and the next job starts when it has completed.
+
+This build runs four-step transforms with LAYOUT 1 and COSET 0 only. A
+transform above 2^LOG_ONCHIP points with LAYOUT 0 or COSET 1, and a
+pointwise job above 2^LOG_ONCHIP elements, is a bad descriptor.
+
+When a four-step transform finds a non-canonical element in its first
+pass, it stops computing and writing, reads the rest of the source through
+the check alone, and reports the lowest offending index of the whole
+source. An AXI error or an abort in any pass ends the job after every
+outstanding transaction of it has completed, and the next job then runs
+normally. A bad root ends the job before its first data write.
 
 Performance
 -----------

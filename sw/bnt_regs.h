@@ -29,6 +29,8 @@
 #define BNT_PERF_LANE_OPS_HI  0x06Cu
 #define BNT_PERF_JOBS         0x070u
 #define BNT_PERF_CTRL         0x074u
+#define BNT_PERF_SCALE_OPS_LO 0x078u
+#define BNT_PERF_SCALE_OPS_HI 0x07Cu
 
 /* ID */
 #define BNT_ID_VALUE          0x424E5401u
