@@ -109,6 +109,7 @@ module bnt_cmd_queue
   logic                         gen_hi_eq_r;
   logic                         gen_lo_lt_r;
   logic                         resident_r;
+  logic                         bad_large_r;
   logic        [     END_W-1:0] src_end_r;
   logic        [     END_W-1:0] dst_end_r;
   logic        [     END_W-1:0] src2_end_r;
@@ -226,6 +227,9 @@ module bnt_cmd_queue
       bad_op_r <= desc_r.opcode == OP_RESERVED;
       bad_log_n_r <= desc_r.log_n == 0 || desc_r.log_n > LOG_N_W'(MAX_LOG_N);
       resident_r <= desc_r.log_n <= LOG_N_W'(LOG_ONCHIP);
+      // above the scratchpad only bit-reversed plain transforms are built
+      bad_large_r <= desc_r.log_n > LOG_N_W'(LOG_ONCHIP) &&
+          (desc_r.opcode == OP_POINTWISE || !desc_r.layout || desc_r.coset);
       bad_align_r <= desc_r.src[BEAT_ALIGN_W-1:0] != 0 || desc_r.dst[BEAT_ALIGN_W-1:0] != 0 ||
           (desc_r.opcode == OP_POINTWISE && desc_r.src2[BEAT_ALIGN_W-1:0] != 0) ||
           (desc_r.log_n > LOG_N_W'(LOG_ONCHIP) &&
@@ -267,7 +271,7 @@ module bnt_cmd_queue
 
   always_ff @(posedge i_clk) begin
     if (hold_r == HOLD_CHECK) begin
-      bad_desc_r <= bad_op_r || bad_log_n_r || bad_align_r ||
+      bad_desc_r <= bad_op_r || bad_log_n_r || bad_align_r || bad_large_r ||
           (desc_r.opcode != OP_POINTWISE && desc_r.coset &&
            !(gen_hi_lt_r || (gen_hi_eq_r && gen_lo_lt_r))) ||
           (!resident_r && source_overlap);
