@@ -44,6 +44,7 @@ module bnt_csr
     input logic [AXI_ADDR_W-1:0] i_qerr_addr,
 
     input logic [2:0] i_lane_ops,
+    input logic [2:0] i_scale_ops,
 
     output logic o_irq
 );
@@ -78,6 +79,8 @@ module bnt_csr
   localparam logic [APB_ADDR_W-1:0] REG_PERF_CYCLES_HI = 12'h064;
   localparam logic [APB_ADDR_W-1:0] REG_PERF_LANE_OPS_LO = 12'h068;
   localparam logic [APB_ADDR_W-1:0] REG_PERF_LANE_OPS_HI = 12'h06C;
+  localparam logic [APB_ADDR_W-1:0] REG_PERF_SCALE_OPS_LO = 12'h078;
+  localparam logic [APB_ADDR_W-1:0] REG_PERF_SCALE_OPS_HI = 12'h07C;
   localparam logic [APB_ADDR_W-1:0] REG_PERF_JOBS = 12'h070;
   localparam logic [APB_ADDR_W-1:0] REG_PERF_CTRL = 12'h074;
 
@@ -110,6 +113,7 @@ module bnt_csr
   logic [AXI_ADDR_W-1:0] qerr_addr_r;
   logic [    PERF_W-1:0] perf_cycles_r;
   logic [    PERF_W-1:0] perf_lane_ops_r;
+  logic [    PERF_W-1:0] perf_scale_ops_r;
   logic [          31:0] perf_jobs_r;
   logic                  abort_r;
   logic                  ring_reset_r;
@@ -155,6 +159,8 @@ module bnt_csr
       REG_PERF_CYCLES_HI: read_data = perf_cycles_r[63:32];
       REG_PERF_LANE_OPS_LO: read_data = perf_lane_ops_r[31:0];
       REG_PERF_LANE_OPS_HI: read_data = perf_lane_ops_r[63:32];
+      REG_PERF_SCALE_OPS_LO: read_data = perf_scale_ops_r[31:0];
+      REG_PERF_SCALE_OPS_HI: read_data = perf_scale_ops_r[63:32];
       REG_PERF_JOBS: read_data = perf_jobs_r;
       REG_PERF_CTRL: read_data = '0;
       default: mapped = 1'b0;
@@ -268,10 +274,12 @@ module bnt_csr
     if (!i_rst_n || perf_clear) begin
       perf_cycles_r <= '0;
       perf_lane_ops_r <= '0;
+      perf_scale_ops_r <= '0;
       perf_jobs_r <= '0;
     end else begin
       perf_cycles_r <= perf_cycles_r + PERF_W'(i_busy);
       perf_lane_ops_r <= perf_lane_ops_r + PERF_W'(i_lane_ops);
+      perf_scale_ops_r <= perf_scale_ops_r + PERF_W'(i_scale_ops);
       perf_jobs_r <= perf_jobs_r + 32'(i_complete_valid);
     end
   end
@@ -285,6 +293,9 @@ module bnt_csr
   assign o_irq = irq_r && i_rst_n;
 
   // assertions
+  a_scale_within_lane_ops :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_scale_ops <= i_lane_ops);
+
   a_abort_clears_enable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_abort |-> !o_enable);
 
