@@ -17,8 +17,13 @@ module bnt_dma_tb;
   localparam int unsigned FAST_SLACK = 40;
   // bursts that may still be accepted after the edge that delivers the error response
   localparam int unsigned READ_STOP_BURSTS = 3;
-  localparam int unsigned WRITE_STOP_BURSTS = 2;
+  localparam int unsigned WRITE_STOP_BURSTS = 3;
   localparam logic [255:0] FIELD_MASK = field_mask(FIELD_W);
+  localparam int unsigned TILE_PCT = 40;
+  // a data tag is reused at most this many cycles after the last beat of its burst
+  localparam int unsigned TAG_TURNAROUND = 4;
+  localparam int unsigned DATA_TAGS = 31;
+  localparam int unsigned RATE_TILE_LOADS = 8;
 
   typedef struct {
     logic [AXI_ID_W-1:0]   id;
@@ -60,6 +65,11 @@ module bnt_dma_tb;
     logic [AXI_ADDR_W-1:0] base;
     int unsigned           log_n;
     logic                  bitrev;
+    logic                  tile;
+    int unsigned           log_rows;
+    int unsigned           log_pitch;
+    int unsigned           index_base;
+    longint unsigned       span;
     status_code_e          code;
     int unsigned           index;
     logic [1:0]            resp;
@@ -153,9 +163,17 @@ module bnt_dma_tb;
   logic [AXI_ADDR_W-1:0] write_error_log[$];
   longint unsigned write_error_cycle[$];
   logic [AXI_ADDR_W-1:0] ar_log_addr[$];
+  int unsigned ar_log_len[$];
   longint unsigned ar_log_cycle[$];
   logic [AXI_ADDR_W-1:0] aw_log_addr[$];
+  int unsigned aw_log_len[$];
   longint unsigned aw_log_cycle[$];
+  bit request_gaps;
+  bit tag_watch;
+  int unsigned tag_watch_ars;
+  longint unsigned tag_idle;
+  longint unsigned tag_idle_at_full;
+  longint unsigned tag_idle_at_last;
   logic [31:0] rid_busy;
   int unsigned ar_ready_pct;
   int unsigned r_idle_pct;
@@ -166,6 +184,12 @@ module bnt_dma_tb;
   int unsigned b_latency_min;
   int unsigned b_latency_max;
   int unsigned max_read_outstanding;
+  int unsigned load_err_pct;
+  int unsigned store_err_pct;
+  int unsigned straddle_pct;
+  bit errors_high;
+  int unsigned load_errs_high;
+  int unsigned store_errs_high;
 
   // scratchpad and twiddle buffers
   logic [FIELD_W-1:0] load_mem[TARGETS][ELEMS];
@@ -187,6 +211,13 @@ module bnt_dma_tb;
   int unsigned status_errs;
   int unsigned fetch_errs;
   int unsigned read_done_pulses;
+  int unsigned tile_loads;
+  int unsigned tile_loads_checked;
+  int unsigned tile_loads_nc;
+  int unsigned tile_loads_err;
+  int unsigned tile_stores;
+  int unsigned tile_stores_err;
+  int unsigned tile_bursts_checked;
 
   bnt_dma_rd #(
       .LOG_ONCHIP(LOG_ONCHIP),
@@ -356,6 +387,63 @@ module bnt_dma_tb;
     return $urandom_range(LOG_ONCHIP, 1);
   endfunction
 
+  function automatic int unsigned random_pitch();
+    case ($urandom_range(
+        3
+    ))
+      0: return $urandom_range(6, 3);
+      1: return 7;
+      2: return $urandom_range(12, 8);
+      default: return $urandom_range(MAX_LOG_N_LIMIT - (LOG_ONCHIP - 3), 13);
+    endcase
+  endfunction
+
+  // a region that crosses a 4 GiB boundary, so the upper address half steps inside a request
+  function automatic logic [AXI_ADDR_W-1:0] alloc_straddle(input longint unsigned bytes,
+                                                           input bit tile);
+    logic [AXI_ADDR_W-1:0] boundary;
+    logic [AXI_ADDR_W-1:0] base;
+    boundary = ((next_region >> 32) + 1) << 32;
+    base = boundary - 64 * (1 + $urandom_range((bytes - 1) / 64));
+    if (tile) base = base & ~64'hff;
+    next_region = ((base + bytes + 4095) & ~64'hfff) + 4096 * $urandom_range(3);
+    return base;
+  endfunction
+
+  // element k of a request in bus order: its offset in elements from the request address and
+  // its scratchpad address. Column j of tile row r is element 8r + j.
+  function automatic int unsigned req_offset(input load_t x, input int unsigned k);
+    if (!x.tile) return k;
+    return (k / 8) * (1 << x.log_pitch) + k % 8;
+  endfunction
+
+  function automatic logic [AXI_ADDR_W-1:0] req_addr(input load_t x, input int unsigned k);
+    return x.base + 32 * longint'(req_offset(x, k));
+  endfunction
+
+  function automatic int unsigned req_spad(input load_t x, input int unsigned k);
+    if (x.tile) return (k % 8) * (1 << x.log_rows) + k / 8;
+    return x.bitrev ? rev(k, x.log_n) : k;
+  endfunction
+
+  // first element above the 4 GiB boundary inside a request, if any
+  function automatic int unsigned first_high(input load_t x);
+    for (int k = 0; k < (1 << x.log_n); k++) begin
+      if (req_addr(x, k) >> 32 != x.base >> 32) return k;
+    end
+    return 1 << x.log_n;
+  endfunction
+
+  // bus errors start above the 4 GiB boundary of a request when errors_high is set
+  function automatic int unsigned fault_start(input load_t x, input bit write);
+    int unsigned high;
+    high = first_high(x);
+    if (!errors_high || high == 1 << x.log_n) return error_start(1 << x.log_n);
+    if (write) store_errs_high++;
+    else load_errs_high++;
+    return high;
+  endfunction
+
   task automatic error(input string msg);
     $error("%0d: %s", cycle, msg);
     errors++;
@@ -388,6 +476,7 @@ module bnt_dma_tb;
         b.ready = cycle + $urandom_range(r_latency_max, r_latency_min);
         b.failed = 1'b0;
         ar_log_addr.push_back(araddr);
+        ar_log_len.push_back(arlen + 1);
         ar_log_cycle.push_back(cycle);
         rbursts.push_back(b);
         rid_busy[arid] = 1'b1;
@@ -459,6 +548,7 @@ module bnt_dma_tb;
         a.len  = awlen + 1;
         aws.push_back(a);
         aw_log_addr.push_back(awaddr);
+        aw_log_len.push_back(awlen + 1);
         aw_log_cycle.push_back(cycle);
       end
       if (wvalid && wready) begin
@@ -562,6 +652,21 @@ module bnt_dma_tb;
     end
   end
 
+  // data tags in use, sampled between edges
+
+  always @(negedge clk) begin
+    if (rst_n && tag_watch) begin
+      int unsigned busy;
+      busy = $countones(rid_busy[DATA_TAGS-1:0]) + int'(arvalid && arid != DESC_TAG);
+      tag_idle += DATA_TAGS - busy;
+      if (arvalid && arready && arid != DESC_TAG) begin
+        tag_watch_ars++;
+        if (tag_watch_ars == DATA_TAGS) tag_idle_at_full = tag_idle;
+        tag_idle_at_last = tag_idle;
+      end
+    end
+  end
+
   // load checker
 
   always @(posedge clk) begin
@@ -579,6 +684,53 @@ module bnt_dma_tb;
     end
   end
 
+  // bursts of a request in issue order: one four-beat burst per tile row, and linear bursts
+  // that follow each other without a gap. A request cut short by an error may stop early.
+  task automatic check_bursts(input load_t x, input bit write, input bit complete);
+    logic [AXI_ADDR_W-1:0] expected;
+    int unsigned bursts;
+    int unsigned rows;
+    expected = x.base;
+    bursts = 0;
+    rows = 1 << x.log_rows;
+    for (int k = 0; k < (write ? aw_log_addr.size() : ar_log_addr.size()); k++) begin
+      logic [AXI_ADDR_W-1:0] addr;
+      int unsigned len;
+      addr = write ? aw_log_addr[k] : ar_log_addr[k];
+      len  = write ? aw_log_len[k] : ar_log_len[k];
+      if (addr < x.base || addr >= x.base + x.span) continue;
+      if (x.tile) begin
+        expected = x.base + 32 * (longint'(bursts) << x.log_pitch);
+        if (bursts >= rows || addr != expected || len != 4) begin
+          error($sformatf(
+                "%s burst %0d of the tile at %h: %h, %0d beats, expected %h, 4 beats",
+                write ? "write" : "read",
+                bursts,
+                x.base,
+                addr,
+                len,
+                expected
+                ));
+          return;
+        end
+      end else begin
+        if (addr != expected) begin
+          error($sformatf("%s burst at %h, expected %h", write ? "write" : "read", addr, expected));
+          return;
+        end
+        expected = addr + 64 * len;
+      end
+      bursts++;
+    end
+    if (complete && x.tile && bursts != rows) begin
+      error($sformatf("%0d bursts for a tile of %0d rows", bursts, rows));
+    end
+    if (complete && !x.tile && expected != x.base + x.span) begin
+      error($sformatf("linear bursts end at %h, expected %h", expected, x.base + x.span));
+    end
+    if (x.tile) tile_bursts_checked += bursts;
+  endtask
+
   task automatic check_load(input load_t x);
     int unsigned n;
     logic [AXI_ADDR_W-1:0] expected_addr;
@@ -586,15 +738,17 @@ module bnt_dma_tb;
     longint unsigned error_cycle;
     int unsigned late;
     n = 1 << x.log_n;
-    end_addr = x.base + 32 * n;
+    end_addr = x.base + x.span;
     if (ld_done.slot != x.slot) error("load done slot");
     if (ld_done.status.code != x.code) begin
       error($sformatf("load at %h: code %0d, expected %0d", x.base, ld_done.status.code, x.code));
       return;
     end
     if (ld_done.status.axi_write) error("load reports a write error");
+    check_bursts(x, 1'b0, x.code != ST_AXI_ERROR);
     if (x.code == ST_AXI_ERROR) begin
       loads_err++;
+      if (x.tile) tile_loads_err++;
       expected_addr = '1;
       error_cycle   = 0;
       foreach (read_error_log[k]) begin
@@ -619,7 +773,10 @@ module bnt_dma_tb;
       return;
     end
     if (ld_done.status.axi_resp != 0 || ld_done.status.err_addr != 0) error("load error fields");
-    if (x.code == ST_NON_CANONICAL) loads_nc++;
+    if (x.code == ST_NON_CANONICAL) begin
+      loads_nc++;
+      if (x.tile) tile_loads_nc++;
+    end
     if (ld_done.status.index != x.index) begin
       error($sformatf("load index %0d, expected %0d", ld_done.status.index, x.index));
     end
@@ -627,17 +784,17 @@ module bnt_dma_tb;
       if (a >= n && load_count[x.target][a] != 0)
         error($sformatf("write outside the vector at %0d", a));
     end
-    for (int i = 0; i < n; i++) begin
+    for (int k = 0; k < n; k++) begin
       int unsigned a;
       logic [255:0] value;
-      a = x.bitrev ? rev(i, x.log_n) : i;
-      value = mem_slot(x.base + 32 * i);
+      a = req_spad(x, k);
+      value = mem_slot(req_addr(x, k));
       if (load_count[x.target][a] != 1) begin
-        error($sformatf("element %0d written %0d times", i, load_count[x.target][a]));
+        error($sformatf("element %0d written %0d times", k, load_count[x.target][a]));
       end else if (load_mem[x.target][a] != value[FIELD_W-1:0]) begin
         error($sformatf(
               "element %0d at address %0d: %h, expected %h",
-              i,
+              k,
               a,
               load_mem[x.target][a],
               value[FIELD_W-1:0]
@@ -645,11 +802,31 @@ module bnt_dma_tb;
       end
     end
     loads_checked_data++;
+    if (x.tile) tile_loads_checked++;
   endtask
+
+  // request layout, drawn at random
+
+  function automatic void plan_request(inout load_t x, input bit tile, input bit full_size);
+    int unsigned max_offset;
+    x.tile = tile;
+    x.log_n = (tile || full_size) ? LOG_ONCHIP : random_log_n();
+    x.log_rows = tile ? LOG_ONCHIP - 3 : 0;
+    x.log_pitch = tile ? random_pitch() : 0;
+    x.bitrev = 1'b0;
+    x.span = tile ? 32 * ((longint'((1 << x.log_rows) - 1) << x.log_pitch) + 8) :
+        32 * (longint'(1) << x.log_n);
+    max_offset = req_offset(x, (1 << x.log_n) - 1);
+    x.index_base = chance(50) ? 0 : $urandom_range((1 << INDEX_W) - 1 - max_offset);
+    if (chance(straddle_pct)) x.base = alloc_straddle(x.span, tile);
+    else if (tile) x.base = (alloc(x.span + 192) + 255) & ~64'hff;
+    else x.base = alloc(x.span);
+  endfunction
 
   // load driver
 
-  task automatic run_loads(input int unsigned count, input bit allow_faults, input bit full_size);
+  task automatic run_loads(input int unsigned count, input bit allow_faults, input bit full_size,
+                           input int unsigned tile_pct);
     for (int k = 0; k < count; k++) begin
       load_t x;
       int unsigned n;
@@ -660,21 +837,20 @@ module bnt_dma_tb;
         free_targets.delete();
         for (int t = 0; t < TARGETS; t++) if (!target_busy[t]) free_targets.push_back(t);
       end while (free_targets.size() == 0);
-      target = free_targets[$urandom_range(free_targets.size()-1)];
-      x.slot = 2'($urandom());
+      target   = free_targets[$urandom_range(free_targets.size()-1)];
+      x.slot   = 2'($urandom());
       x.target = target;
-      x.log_n = full_size ? LOG_ONCHIP : random_log_n();
-      x.bitrev = chance(50);
+      plan_request(x, chance(tile_pct), full_size);
+      x.bitrev = !x.tile && chance(50);
       n = 1 << x.log_n;
-      x.base = alloc(32 * n);
       x.code = ST_DONE;
       x.index = 0;
       x.resp = AXI_RESP_OKAY;
-      for (int i = 0; i < n; i++) set_slot(x.base + 32 * i, random_canonical());
+      for (int i = 0; i < n; i++) set_slot(req_addr(x, i), random_canonical());
       if (allow_faults && chance(30)) begin
         int unsigned offenders;
+        int unsigned lowest;
         offenders = $urandom_range(3, 1);
-        x.index   = n;
         for (int j = 0; j < offenders; j++) begin
           int unsigned i;
           logic [255:0] value;
@@ -690,18 +866,27 @@ module bnt_dma_tb;
                 (random_canonical() | (256'd1 << $urandom_range(255, FIELD_W))) : ~256'd0;
             default: value = MODULUS - 1;
           endcase
-          set_slot(x.base + 32 * i, value);
+          set_slot(req_addr(x, i), value);
         end
-        for (int i = n - 1; i >= 0; i--) if (mem_slot(x.base + 32 * i) >= MODULUS) x.index = i;
-        if (x.index != n) x.code = ST_NON_CANONICAL;
-        else x.index = 0;
+        lowest = '1;
+        for (int i = 0; i < n; i++) begin
+          if (mem_slot(req_addr(x, i)) >= MODULUS && req_offset(x, i) < lowest)
+            lowest = req_offset(x, i);
+        end
+        if (lowest != '1) begin
+          x.code  = ST_NON_CANONICAL;
+          x.index = x.index_base + lowest;
+        end
       end
-      if (allow_faults && chance(15)) begin
+      if (allow_faults && chance(load_err_pct)) begin
         window_t w;
         int unsigned first;
-        first  = error_start(n);
-        w.lo   = x.base + 32 * first;
-        w.hi   = w.lo + 32 * $urandom_range(n - 1 - first);
+        int unsigned last;
+        first = fault_start(x, 1'b0);
+        last  = first + $urandom_range(x.tile ? 7 - first % 8 : n - 1 - first);
+        if (x.tile && chance(30)) last = $urandom_range(n - 1, first);
+        w.lo   = req_addr(x, first);
+        w.hi   = req_addr(x, last) + 31;
         w.resp = random_err();
         read_windows.push_back(w);
         if (chance(50)) set_slot(x.base, MODULUS);
@@ -712,17 +897,23 @@ module bnt_dma_tb;
       for (int a = 0; a < ELEMS; a++) load_count[target][a] = 0;
       target_busy[target] = 1'b1;
       loads_pending.push_back(x);
+      if (x.tile) tile_loads++;
       ld_valid <= 1'b1;
+      ld <= '0;
       ld.slot <= x.slot;
       ld.addr <= x.base;
       ld.log_n <= LOG_N_W'(x.log_n);
       ld.buf_sel <= target[0];
       ld.to_twiddle <= target[1];
       ld.bitrev <= x.bitrev;
+      ld.tile <= x.tile;
+      ld.log_rows <= LOG_N_W'(x.log_rows);
+      ld.log_pitch <= LOG_N_W'(x.log_pitch);
+      ld.index_base <= INDEX_W'(x.index_base);
       do @(posedge clk); while (!ld_ready);
       ld_valid <= 1'b0;
       ld <= '0;
-      repeat ($urandom_range(3) == 0 ? $urandom_range(40) : 0) @(posedge clk);
+      repeat ((request_gaps && $urandom_range(3) == 0) ? $urandom_range(40) : 0) @(posedge clk);
     end
     while (loads_pending.size() != 0) @(posedge clk);
   endtask
@@ -734,44 +925,66 @@ module bnt_dma_tb;
   endtask
 
   task automatic run_stores(input int unsigned count, input bit allow_faults, input bit full_size,
-                            input bit check_rate);
+                            input bit check_rate, input int unsigned tile_pct);
     int unsigned buffer;
     buffer = 0;
     fill_store(buffer);
     for (int k = 0; k < count; k++) begin
-      int unsigned log_n;
+      load_t x;
       int unsigned n;
       int unsigned pulses;
-      logic [AXI_ADDR_W-1:0] base;
-      logic [JOB_ID_W-1:0] slot;
-      logic [1:0] resp;
+      logic [AXI_DATA_W-1:0] expected_mem[logic [AXI_ADDR_W-1:0]];
+      logic [AXI_ADDR_W-1:0] first_line;
+      logic [AXI_ADDR_W-1:0] end_line;
       bit fail;
       longint unsigned start;
-      fail = allow_faults && chance(15);
-      log_n = (full_size || (fail && chance(50))) ? LOG_ONCHIP : random_log_n();
-      n = 1 << log_n;
-      base = alloc(32 * n);
-      slot = 2'($urandom());
-      for (int i = 0; i < n; i += 2) mem[(base+32*i)>>6] = random_line();
-      resp = AXI_RESP_OKAY;
+      fail   = allow_faults && chance(store_err_pct);
+      x.slot = 2'($urandom());
+      plan_request(x, chance(tile_pct), full_size || (fail && chance(50)));
+      n = 1 << x.log_n;
+
+      // the request's lines and the free lines of its first and last page hold random data
+      first_line = x.base >> 6 & ~64'h3f;
+      end_line = ((x.base + x.span + 4095) & ~64'hfff) >> 6;
+      expected_mem.delete();
+      for (int r = 0; r < (x.tile ? 1 << x.log_rows : 1); r++) begin
+        logic [AXI_ADDR_W-1:0] row_line;
+        row_line = req_addr(x, 8 * r) >> 6;
+        for (longint line = row_line - 1; line <= row_line + (x.tile ? 4 : n / 2); line++) begin
+          if (line >= first_line && line < end_line && !expected_mem.exists(line)) begin
+            mem[line] = random_line();
+            expected_mem[line] = mem[line];
+          end
+        end
+      end
+      for (int i = 0; i < n; i++) begin
+        logic [AXI_ADDR_W-1:0] addr;
+        addr = req_addr(x, i);
+        expected_mem[addr>>6][addr[5]*256+:256] = 256'(store_mem[buffer][req_spad(x, i)]);
+      end
+
+      x.resp = AXI_RESP_OKAY;
       if (fail) begin
         window_t w;
         int unsigned first;
-        first  = error_start(n);
-        w.lo   = base + 32 * first;
-        w.hi   = w.lo + 32 * $urandom_range(n - 1 - first);
+        first  = fault_start(x, 1'b1);
+        w.lo   = req_addr(x, first);
+        w.hi   = req_addr(x, $urandom_range(n - 1, first)) + 31;
         w.resp = random_err();
         write_windows.push_back(w);
-        resp = w.resp;
+        x.resp = w.resp;
       end
       pulses = read_done_pulses;
       st_valid <= 1'b1;
-      st.slot <= slot;
-      st.addr <= base;
-      st.log_n <= LOG_N_W'(log_n);
+      st <= '0;
+      st.slot <= x.slot;
+      st.addr <= x.base;
+      st.log_n <= LOG_N_W'(x.log_n);
       st.buf_sel <= buffer[0];
-      st.to_twiddle <= 1'b0;
-      st.bitrev <= 1'b0;
+      st.tile <= x.tile;
+      st.log_rows <= LOG_N_W'(x.log_rows);
+      st.log_pitch <= LOG_N_W'(x.log_pitch);
+      st.index_base <= INDEX_W'(x.index_base);
       do @(posedge clk); while (!st_ready);
       start = cycle;
       st_valid <= 1'b0;
@@ -782,17 +995,20 @@ module bnt_dma_tb;
       if (read_done_pulses != pulses + 1) begin
         error($sformatf("%0d read-done pulses for one store", read_done_pulses - pulses));
       end
-      if (st_done.slot != slot) error("store done slot");
+      if (st_done.slot != x.slot) error("store done slot");
       stores_done++;
+      if (x.tile) tile_stores++;
+      check_bursts(x, 1'b1, !fail);
       if (fail) begin
         logic [AXI_ADDR_W-1:0] expected_addr;
         longint unsigned error_cycle;
         int unsigned late;
         stores_err++;
+        if (x.tile) tile_stores_err++;
         expected_addr = '1;
         error_cycle   = 0;
         foreach (write_error_log[j]) begin
-          if (write_error_log[j] >= base && write_error_log[j] < base + 32 * n) begin
+          if (write_error_log[j] >= x.base && write_error_log[j] < x.base + x.span) begin
             expected_addr = write_error_log[j];
             error_cycle   = write_error_cycle[j];
             break;
@@ -800,34 +1016,33 @@ module bnt_dma_tb;
         end
         late = 0;
         foreach (aw_log_addr[j]) begin
-          if (aw_log_addr[j] >= base && aw_log_addr[j] < base + 32 * n && aw_log_cycle[j] > error_cycle + 1)
+          if (aw_log_addr[j] >= x.base && aw_log_addr[j] < x.base + x.span &&
+              aw_log_cycle[j] > error_cycle + 1)
             late++;
         end
         if (late > WRITE_STOP_BURSTS) error($sformatf("%0d write bursts after the error", late));
         if (st_done.status.code != ST_AXI_ERROR || !st_done.status.axi_write ||
-            st_done.status.axi_resp != resp || st_done.status.err_addr != expected_addr) begin
+            st_done.status.axi_resp != x.resp || st_done.status.err_addr != expected_addr) begin
           error($sformatf(
                 "store error status %p, expected address %h", st_done.status, expected_addr));
         end
       end else begin
         if (st_done.status != job_status_t'{code: ST_DONE, default: '0}) error("store status");
-        for (int i = 0; i < n; i++) begin
-          logic [255:0] expected;
-          expected = 256'(store_mem[buffer][i]);
-          if (mem_slot(base + 32 * i) != expected) begin
-            error($sformatf(
-                  "stored element %0d: %h, expected %h", i, mem_slot(base + 32 * i), expected));
+        foreach (expected_mem[line]) begin
+          if (mem_line(line << 6) != expected_mem[line]) begin
+            error($sformatf("memory line %h after the store at %h", line << 6, x.base));
           end
         end
         if (check_rate) begin
-          $display("store of %0d beats: %0d cycles", (n + 1) / 2, cycle - start);
-          if (cycle - start > (n + 1) / 2 + b_latency_max + FAST_SLACK) begin
+          $display("%s store of %0d beats: %0d cycles", x.tile ? "tile" : "linear", n / 2,
+                   cycle - start);
+          if (cycle - start > n / 2 + b_latency_max + FAST_SLACK) begin
             error("store below one beat per cycle");
           end
         end
       end
       buffer = 1 - buffer;
-      repeat ($urandom_range(3) == 0 ? $urandom_range(20) : 0) @(posedge clk);
+      repeat ((request_gaps && $urandom_range(3) == 0) ? $urandom_range(20) : 0) @(posedge clk);
     end
   endtask
 
@@ -925,6 +1140,12 @@ module bnt_dma_tb;
     swr_addr = '0;
     swr_data = '0;
     for (int t = 0; t < TARGETS; t++) target_busy[t] = 1'b0;
+    request_gaps = 1'b1;
+    tag_watch = 1'b0;
+    load_err_pct = 15;
+    store_err_pct = 15;
+    straddle_pct = 15;
+    errors_high = 1'b0;
     ar_ready_pct = 80;
     r_idle_pct = 20;
     r_latency_min = 1;
@@ -938,8 +1159,8 @@ module bnt_dma_tb;
     rst_n <= 1'b1;
 
     fork
-      run_loads(LOADS, 1'b1, 1'b0);
-      run_stores(STORES, 1'b1, 1'b0, 1'b0);
+      run_loads(LOADS, 1'b1, 1'b0, TILE_PCT);
+      run_stores(STORES, 1'b1, 1'b0, 1'b0, TILE_PCT);
       run_fetches(FETCHES);
       run_status(STATUS_WRITES);
     join
@@ -963,14 +1184,19 @@ module bnt_dma_tb;
     begin
       load_t x;
       longint unsigned start;
-      x.slot   = 2'd3;
+      x.slot = 2'd3;
       x.target = 0;
-      x.log_n  = LOG_ONCHIP;
+      x.log_n = LOG_ONCHIP;
       x.bitrev = 1'b0;
-      x.base   = alloc(32 * ELEMS);
-      x.code   = ST_DONE;
-      x.index  = 0;
-      x.resp   = AXI_RESP_OKAY;
+      x.tile = 1'b0;
+      x.log_rows = 0;
+      x.log_pitch = 0;
+      x.index_base = 0;
+      x.span = 32 * ELEMS;
+      x.base = alloc(32 * ELEMS);
+      x.code = ST_DONE;
+      x.index = 0;
+      x.resp = AXI_RESP_OKAY;
       for (int i = 0; i < ELEMS; i++) set_slot(x.base + 32 * i, random_canonical());
       for (int a = 0; a < ELEMS; a++) load_count[0][a] = 0;
       target_busy[0] = 1'b1;
@@ -986,7 +1212,30 @@ module bnt_dma_tb;
       if (cycle - start > ELEMS / 2 + FAST_LATENCY + FAST_SLACK)
         error("load below one beat per cycle");
     end
-    run_stores(1, 1'b0, 1'b1, 1'b1);
+    run_stores(1, 1'b0, 1'b1, 1'b1, 0);
+    run_stores(2, 1'b0, 1'b1, 1'b1, 100);
+
+    // tile loads back to back, so the data tags are reused as soon as their bursts end
+    begin
+      int unsigned bursts;
+      longint unsigned idle;
+      request_gaps = 1'b0;
+      tag_idle = 0;
+      tag_idle_at_full = 0;
+      tag_idle_at_last = 0;
+      tag_watch_ars = 0;
+      tag_watch = 1'b1;
+      run_loads(RATE_TILE_LOADS, 1'b0, 1'b1, 100);
+      tag_watch = 1'b0;
+      request_gaps = 1'b1;
+      bursts = RATE_TILE_LOADS << (LOG_ONCHIP - 3);
+      idle = tag_idle_at_last - tag_idle_at_full;
+      $display("tile loads: %0d bursts, %0d idle tag cycles after the first %0d bursts", bursts,
+               idle, DATA_TAGS);
+      if (tag_watch_ars != bursts)
+        error($sformatf("%0d read bursts for %0d rows", tag_watch_ars, bursts));
+      if (idle > TAG_TURNAROUND * (bursts - DATA_TAGS)) error("data tags left idle");
+    end
 
     // long response latencies fill the tag pool and the write response queue
     r_latency_min = 400;
@@ -994,14 +1243,14 @@ module bnt_dma_tb;
     b_latency_min = 400;
     b_latency_max = 500;
     fork
-      run_loads(6, 1'b0, 1'b1);
-      run_stores(2, 1'b0, 1'b1, 1'b0);
+      run_loads(6, 1'b0, 1'b1, TILE_PCT);
+      run_stores(2, 1'b0, 1'b1, 1'b0, TILE_PCT);
     join
 
     // reset in the middle of traffic leaves nothing behind
     fork
-      run_loads(4, 1'b0, 1'b0);
-      run_stores(1, 1'b0, 1'b0, 1'b0);
+      run_loads(4, 1'b0, 1'b0, TILE_PCT);
+      run_stores(1, 1'b0, 1'b0, 1'b0, TILE_PCT);
     join_none
     repeat (100) @(posedge clk);
     disable fork;
@@ -1021,13 +1270,32 @@ module bnt_dma_tb;
     b_latency_min = 1;
     b_latency_max = 40;
     fork
-      run_loads(20, 1'b1, 1'b0);
-      run_stores(10, 1'b1, 1'b0, 1'b0);
+      run_loads(20, 1'b1, 1'b0, TILE_PCT);
+      run_stores(10, 1'b1, 1'b0, 1'b0, TILE_PCT);
+    join
+
+    // tiles only, across 4 GiB boundaries, with bus errors above the boundary
+    load_err_pct  = 40;
+    store_err_pct = 50;
+    straddle_pct  = 100;
+    errors_high   = 1'b1;
+    fork
+      run_loads(16, 1'b1, 1'b0, 100);
+      run_stores(10, 1'b1, 1'b0, 1'b0, 100);
     join
 
     if (loads_checked_data == 0 || loads_nc == 0 || loads_err == 0 || stores_err == 0) begin
       error("a load or store outcome was never exercised");
     end
+    if (tile_loads_checked == 0 || tile_loads_nc == 0 || tile_loads_err == 0 || tile_stores == 0 ||
+        tile_stores_err == 0 || load_errs_high == 0 || store_errs_high == 0) begin
+      error("a tile load or store outcome was never exercised");
+    end
+    $display("tiles: %0d loads (%0d checked, %0d non-canonical, %0d read errors), %0d stores",
+             tile_loads, tile_loads_checked, tile_loads_nc, tile_loads_err, tile_stores);
+    $display("  (%0d write errors), %0d tile bursts checked", tile_stores_err, tile_bursts_checked);
+    $display("bus errors above a 4 GiB boundary: %0d loads, %0d stores", load_errs_high,
+             store_errs_high);
     if (errors != 0) $error("dma test failed, %0d errors", errors);
     else $display("dma test passed, %0d loads, %0d stores", loads_done, stores_done);
     $finish;

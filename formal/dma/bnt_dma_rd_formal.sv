@@ -13,6 +13,8 @@ module bnt_dma_rd_formal
     input  logic [         6:0]              i_ld_beat,
     input  logic [ LOG_N_W-1:0]              i_ld_log_n,
     input  logic [         2:0]              i_ld_mode,
+    input  logic                             i_ld_tile,
+    input  logic [         2:0]              i_ld_pitch,
     input  logic                             i_dfetch_req,
     input  logic                             i_arready,
     input  logic                             i_r_go,
@@ -84,7 +86,8 @@ module bnt_dma_rd_formal
   end
   assign rst_n = (reset_count_r == 2'(RESET_CYCLES));
 
-  // load requests inside the interface rules: beat-aligned, 2 to 2^LOG_ONCHIP elements
+  // load requests inside the interface rules: beat-aligned, 2 to 2^LOG_ONCHIP elements, or
+  // 256-byte aligned tiles at a pitch of 8 to 1024 elements
   always_comb begin
     ld = '0;
     ld.slot = i_ld_slot;
@@ -93,6 +96,14 @@ module bnt_dma_rd_formal
     ld.buf_sel = i_ld_mode[0];
     ld.to_twiddle = i_ld_mode[1];
     ld.bitrev = i_ld_mode[2];
+    if (i_ld_tile) begin
+      ld.addr = AXI_ADDR_W'(i_ld_beat[6:2]) << (BEAT_SHIFT + 2);
+      ld.log_n = LOG_N_W'(LOG_ONCHIP);
+      ld.bitrev = 1'b0;
+      ld.tile = 1'b1;
+      ld.log_rows = LOG_N_W'(LOG_ONCHIP - TILE_LOG_W);
+      ld.log_pitch = LOG_N_W'(TILE_LOG_W) + LOG_N_W'(i_ld_pitch);
+    end
   end
   assign ld_valid = i_ld_req;
 

@@ -15,6 +15,8 @@ module bnt_dma_rd_formal_tb
   logic [6:0] ld_beat;
   logic [LOG_N_W-1:0] ld_log_n;
   logic [2:0] ld_mode;
+  logic ld_tile;
+  logic [2:0] ld_pitch;
   logic dfetch_req;
   logic arready;
   logic r_go;
@@ -44,6 +46,8 @@ module bnt_dma_rd_formal_tb
       .i_ld_beat    (ld_beat),
       .i_ld_log_n   (ld_log_n),
       .i_ld_mode    (ld_mode),
+      .i_ld_tile    (ld_tile),
+      .i_ld_pitch   (ld_pitch),
       .i_dfetch_req (dfetch_req),
       .i_arready    (arready),
       .i_r_go       (r_go),
@@ -78,6 +82,8 @@ module bnt_dma_rd_formal_tb
     ld_beat = '0;
     ld_log_n = '0;
     ld_mode = '0;
+    ld_tile = 1'b0;
+    ld_pitch = '0;
     for (int unsigned cycle = 0; cycle < CYCLES; cycle++) begin
       if (cycle % PHASE_CYCLES == 0) begin
         ready_percent = $urandom_range(20, 100);
@@ -90,6 +96,8 @@ module bnt_dma_rd_formal_tb
       ld_beat = 7'($urandom);
       ld_log_n = LOG_N_W'($urandom_range(LOG_ONCHIP, 1));
       ld_mode = 3'($urandom);
+      ld_tile = ($urandom_range(2, 0) == 0);
+      ld_pitch = 3'($urandom);
       dfetch_req = ($urandom_range(15, 0) == 0);
       arready = ($urandom_range(99, 0) < ready_percent);
       r_go = ($urandom_range(99, 0) < beat_percent);

@@ -75,11 +75,11 @@ module bnt_dma_rd
   // burst generator
   logic gen_active_r;
   logic [LOAD_W-1:0] gen_load_r;
-  logic [AXI_ADDR_W-1:0] gen_base_r;
+  logic gen_tile_r;
+  logic [LOG_N_W-1:0] gen_pitch_r;
+  burst_pos_t gen_pos_r;
   logic [BEAT_W-1:0] gen_beat_r;
-  logic [BEAT_W-1:0] gen_total_r;
-  logic [AXI_ADDR_W-1:0] gen_addr;
-  logic [INDEX_W:0] gen_remaining;
+  logic [BEAT_W-1:0] gen_left_r;
   logic [BURST_BEATS_W-1:0] gen_len;
   logic gen_last;
   logic gen_stop;
@@ -120,7 +120,9 @@ module bnt_dma_rd
   logic lookup_bitrev;
   logic lookup_twiddle;
   logic lookup_buf;
+  logic lookup_tile;
   logic [LOG_N_W-1:0] lookup_log_n;
+  logic [LOG_N_W-1:0] lookup_log_rows;
   logic [ELEM_W-1:0] lookup_elem;
   logic [BEAT_ELEMS-1:0][ELEM_W-1:0] lookup_addr;
   logic [BEAT_ELEMS-1:0][CHUNKS-1:0] lookup_gt;
@@ -148,19 +150,26 @@ module bnt_dma_rd
   // completion
   logic head_done;
   dma_done_t head_status;
+  logic [AXI_ADDR_W-1:0] head_addr;
+  logic head_tile;
+  logic [LOG_N_W-1:0] head_pitch;
+  logic [INDEX_W-1:0] head_index_base;
   logic retire_valid_r;
   dma_done_t retire_r;
   logic [AXI_ADDR_W-1:0] retire_base_r;
-  logic [ELEM_W-1:0] retire_err_elem_r;
+  logic [ADDR_HI_W-1:0] retire_hi_next_r;
+  logic [ADDR_LO_W-1:0] retire_err_offset_r;
+  logic [INDEX_W-1:0] retire_index_base_r;
+  logic [INDEX_W-1:0] retire_nc_offset_r;
   logic done_valid_r;
   dma_done_t done_r;
 
   // burst generator
 
-  assign gen_addr = elem_addr(gen_base_r, (INDEX_W + 1)'({gen_beat_r, 1'b0}));
-  assign gen_remaining = (INDEX_W + 1)'(gen_total_r - gen_beat_r);
-  assign gen_len = burst_beats(gen_addr[PAGE_SHIFT-1:BEAT_SHIFT], gen_remaining);
-  assign gen_last = ((INDEX_W + 1)'(gen_len) == gen_remaining);
+  assign gen_len = gen_tile_r ? BURST_BEATS_W'(TILE_BEATS) : burst_beats(
+      gen_pos_r.beat, (INDEX_W + 1)'(gen_left_r)
+  );
+  assign gen_last = (BEAT_W'(gen_len) == gen_left_r);
   assign gen_stop = gen_active_r && load_err_r[gen_load_r];
 
   always_comb begin
@@ -186,19 +195,25 @@ module bnt_dma_rd
     if (!i_rst_n) begin
       gen_active_r <= 1'b0;
       gen_load_r   <= '0;
-      gen_base_r   <= '0;
+      gen_tile_r   <= 1'b0;
+      gen_pitch_r  <= '0;
+      gen_pos_r    <= '0;
       gen_beat_r   <= '0;
-      gen_total_r  <= '0;
+      gen_left_r   <= '0;
     end else if (accept_load) begin
       gen_active_r <= 1'b1;
       gen_load_r   <= load_tail_r;
-      gen_base_r   <= i_ld.addr;
+      gen_tile_r   <= i_ld.tile;
+      gen_pitch_r  <= i_ld.log_pitch;
+      gen_pos_r    <= pos_start(i_ld.addr[AXI_ADDR_W-1:BEAT_SHIFT], i_ld.tile, i_ld.log_pitch);
       gen_beat_r   <= '0;
-      gen_total_r  <= BEAT_W'(vector_beats(i_ld.log_n));
+      gen_left_r   <= BEAT_W'(vector_beats(i_ld.log_n));
     end else if (gen_stop) begin
       gen_active_r <= 1'b0;
     end else if (issue_data) begin
+      gen_pos_r  <= pos_advance(gen_pos_r, gen_tile_r, gen_pitch_r, gen_len);
       gen_beat_r <= gen_beat_r + BEAT_W'(gen_len);
+      gen_left_r <= gen_left_r - BEAT_W'(gen_len);
       if (gen_last) gen_active_r <= 1'b0;
     end
   end
@@ -219,7 +234,7 @@ module bnt_dma_rd
     end else if (issue_data) begin
       ar_valid_r <= 1'b1;
       ar_id_r    <= free_tag;
-      ar_addr_r  <= gen_addr;
+      ar_addr_r  <= pos_addr(gen_pos_r);
       ar_len_r   <= 8'(gen_len - 1'b1);
     end else if (i_axi_arready) begin
       ar_valid_r <= 1'b0;
@@ -301,14 +316,18 @@ module bnt_dma_rd
   assign lookup_bitrev = load_req_r[lookup_load].bitrev;
   assign lookup_twiddle = load_req_r[lookup_load].to_twiddle;
   assign lookup_buf = load_req_r[lookup_load].buf_sel;
+  assign lookup_tile = load_req_r[lookup_load].tile;
   assign lookup_log_n = load_req_r[lookup_load].log_n;
+  assign lookup_log_rows = load_req_r[lookup_load].log_rows;
   assign lookup_elem = tag_elem_r[beat_id_r] + ELEM_W'({tag_count_r[beat_id_r], 1'b0});
 
   always_comb begin
     for (int unsigned e = 0; e < BEAT_ELEMS; e++) begin
       logic [ELEM_W-1:0] index;
       index = lookup_elem | ELEM_W'(e);
-      if (lookup_bitrev) begin
+      if (lookup_tile) begin
+        lookup_addr[e] = ELEM_W'(tile_spad_addr(MAX_LOG_N_LIMIT'(index), lookup_log_rows));
+      end else if (lookup_bitrev) begin
         lookup_addr[e] = ELEM_W'(bitrev(MAX_LOG_N_LIMIT'(index), lookup_log_n));
       end else begin
         lookup_addr[e] = index;
@@ -430,6 +449,11 @@ module bnt_dma_rd
   assign head_done = load_valid_r[load_head_r] && load_issued_r[load_head_r] &&
       (load_outstanding_r[load_head_r] == '0);
 
+  assign head_addr = load_req_r[load_head_r].addr;
+  assign head_tile = load_req_r[load_head_r].tile;
+  assign head_pitch = load_req_r[load_head_r].log_pitch;
+  assign head_index_base = load_req_r[load_head_r].index_base;
+
   always_comb begin
     head_status = '0;
     head_status.slot = load_req_r[load_head_r].slot;
@@ -437,34 +461,47 @@ module bnt_dma_rd
       head_status.status.code = ST_AXI_ERROR;
       head_status.status.axi_resp = load_err_resp_r[load_head_r];
     end else if (load_nc_r[load_head_r]) begin
-      head_status.status.code  = ST_NON_CANONICAL;
-      head_status.status.index = INDEX_W'(load_nc_index_r[load_head_r]);
+      head_status.status.code = ST_NON_CANONICAL;
     end else begin
       head_status.status.code = ST_DONE;
     end
   end
 
-  // the error address is added in a second stage, off the context multiplexer.
+  // offsets are formed off the context multiplexer, the index and error address a cycle later
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      retire_valid_r    <= 1'b0;
-      retire_r          <= '0;
-      retire_base_r     <= '0;
-      retire_err_elem_r <= '0;
-      done_valid_r      <= 1'b0;
-      done_r            <= '0;
+      retire_valid_r      <= 1'b0;
+      retire_r            <= '0;
+      retire_base_r       <= '0;
+      retire_hi_next_r    <= '0;
+      retire_err_offset_r <= '0;
+      retire_index_base_r <= '0;
+      retire_nc_offset_r  <= '0;
+      done_valid_r        <= 1'b0;
+      done_r              <= '0;
     end else begin
       retire_valid_r <= head_done;
       if (head_done) begin
-        retire_r          <= head_status;
-        retire_base_r     <= load_req_r[load_head_r].addr;
-        retire_err_elem_r <= load_err_elem_r[load_head_r];
+        retire_r <= head_status;
+        retire_base_r <= head_addr;
+        retire_hi_next_r <= head_addr[AXI_ADDR_W-1:ADDR_LO_W] + 1'b1;
+        retire_err_offset_r <= burst_offset(
+            head_tile, head_pitch, INDEX_W'(load_err_elem_r[load_head_r])
+        );
+        retire_index_base_r <= head_index_base;
+        retire_nc_offset_r <= elem_offset(
+            head_tile, head_pitch, INDEX_W'(load_nc_index_r[load_head_r])
+        );
       end
       done_valid_r <= retire_valid_r;
       if (retire_valid_r) begin
         done_r <= retire_r;
         if (retire_r.status.code == ST_AXI_ERROR) begin
-          done_r.status.err_addr <= elem_addr(retire_base_r, (INDEX_W + 1)'(retire_err_elem_r));
+          done_r.status.err_addr <=
+              offset_addr(retire_base_r, retire_hi_next_r, retire_err_offset_r);
+        end
+        if (retire_r.status.code == ST_NON_CANONICAL) begin
+          done_r.status.index <= retire_index_base_r + retire_nc_offset_r;
         end
       end
     end
@@ -507,6 +544,13 @@ module bnt_dma_rd
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       accept_load |-> i_ld.log_n != '0 && i_ld.log_n <= LOG_N_W'(LOG_ONCHIP) &&
       i_ld.addr[BEAT_SHIFT-1:0] == '0);
+
+  tile_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      accept_load && i_ld.tile |-> i_ld.log_n == LOG_N_W'(LOG_ONCHIP) &&
+      i_ld.log_rows == LOG_N_W'(LOG_ONCHIP - TILE_LOG_W) && i_ld.log_pitch >= LOG_N_W'(TILE_LOG_W) &&
+      {1'b0, i_ld.log_rows} + {1'b0, i_ld.log_pitch} <= (LOG_N_W + 1)'(MAX_LOG_N_LIMIT) &&
+      i_ld.addr[BEAT_SHIFT+TILE_BEAT_SHIFT-1:0] == '0 && !i_ld.bitrev);
 
   outstanding_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

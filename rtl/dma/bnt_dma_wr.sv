@@ -54,7 +54,9 @@ module bnt_dma_wr
   localparam int unsigned SKID_DEPTH = 4;
   localparam int unsigned SKID_COUNT_W = $clog2(SKID_DEPTH + 1);
   localparam int unsigned QUEUE_DEPTH = 4;
-  localparam int unsigned BURSTS = 16;
+  // Write responses are tracked for 32 bursts, so four-beat tile bursts keep W busy while
+  // the B latency stays below about 120 cycles.
+  localparam int unsigned BURSTS = 32;
   localparam int unsigned STATUS_LSB = 32;
   localparam logic [AXI_STRB_W-1:0] STATUS_STRB = AXI_STRB_W'(16'hfff0);
 
@@ -69,26 +71,37 @@ module bnt_dma_wr
   logic [JOB_ID_W-1:0] store_slot_r;
   logic store_buf_r;
   logic [AXI_ADDR_W-1:0] store_base_r;
+  logic [ADDR_HI_W-1:0] store_hi_next_r;
   logic [BEAT_W-1:0] store_total_r;
+  logic store_tile_r;
+  logic [LOG_N_W-1:0] store_rows_r;
+  logic [LOG_N_W-1:0] store_pitch_r;
   logic accept_store;
   logic store_finished;
 
   // burst generator
+  burst_pos_t gen_pos_r;
   logic [BEAT_W-1:0] gen_beat_r;
+  logic [BEAT_W-1:0] gen_left_r;
   logic gen_done_r;
-  logic [AXI_ADDR_W-1:0] gen_addr;
-  logic [INDEX_W:0] gen_remaining;
   logic [BURST_BEATS_W-1:0] gen_len;
   logic gen_last;
   logic gen_burst;
   logic gen_write;
   logic gen_skip;
 
-  // write address register
-  logic aw_valid_r;
-  logic [AXI_ID_W-1:0] aw_id_r;
-  logic [AXI_ADDR_W-1:0] aw_addr_r;
-  logic [7:0] aw_len_r;
+  // write address buffer
+  typedef struct packed {
+    logic [AXI_ID_W-1:0]   id;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [7:0]            len;
+  } aw_t;
+
+  aw_t aw_in;
+  aw_t aw_head;
+  logic aw_push;
+  logic aw_empty;
+  logic aw_full;
   logic aw_free;
 
   // status write
@@ -133,7 +146,7 @@ module bnt_dma_wr
   logic burst_full;
   logic err_r;
   logic [1:0] err_resp_r;
-  logic [BEAT_W-1:0] err_beat_r;
+  logic [ADDR_LO_W-1:0] err_offset_r;
   logic done_valid_r;
   dma_done_t done_r;
 
@@ -144,17 +157,25 @@ module bnt_dma_wr
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      store_active_r <= 1'b0;
-      store_slot_r   <= '0;
-      store_buf_r    <= 1'b0;
-      store_base_r   <= '0;
-      store_total_r  <= '0;
+      store_active_r  <= 1'b0;
+      store_slot_r    <= '0;
+      store_buf_r     <= 1'b0;
+      store_base_r    <= '0;
+      store_hi_next_r <= '0;
+      store_total_r   <= '0;
+      store_tile_r    <= 1'b0;
+      store_rows_r    <= '0;
+      store_pitch_r   <= '0;
     end else if (accept_store) begin
-      store_active_r <= 1'b1;
-      store_slot_r   <= i_st.slot;
-      store_buf_r    <= i_st.buf_sel;
-      store_base_r   <= i_st.addr;
-      store_total_r  <= BEAT_W'(vector_beats(i_st.log_n));
+      store_active_r  <= 1'b1;
+      store_slot_r    <= i_st.slot;
+      store_buf_r     <= i_st.buf_sel;
+      store_base_r    <= i_st.addr;
+      store_hi_next_r <= i_st.addr[AXI_ADDR_W-1:ADDR_LO_W] + 1'b1;
+      store_total_r   <= BEAT_W'(vector_beats(i_st.log_n));
+      store_tile_r    <= i_st.tile;
+      store_rows_r    <= i_st.log_rows;
+      store_pitch_r   <= i_st.log_pitch;
     end else if (store_finished) begin
       store_active_r <= 1'b0;
     end
@@ -162,14 +183,14 @@ module bnt_dma_wr
 
   // burst generator
 
-  assign gen_addr = elem_addr(store_base_r, (INDEX_W + 1)'({gen_beat_r, 1'b0}));
-  assign gen_remaining = (INDEX_W + 1)'(store_total_r - gen_beat_r);
-  assign gen_len = burst_beats(gen_addr[PAGE_SHIFT-1:BEAT_SHIFT], gen_remaining);
-  assign gen_last = ((INDEX_W + 1)'(gen_len) == gen_remaining);
+  assign gen_len = store_tile_r ? BURST_BEATS_W'(TILE_BEATS) : burst_beats(
+      gen_pos_r.beat, (INDEX_W + 1)'(gen_left_r)
+  );
+  assign gen_last = (BEAT_W'(gen_len) == gen_left_r);
 
   // after a write error the remaining bursts still pass through the queue as skipped bursts,
   // so their scratchpad data is drained without a write address.
-  assign aw_free = !aw_valid_r || i_axi_awready;
+  assign aw_free = !aw_full;
   assign issue_status = i_swr_valid && !status_busy_r && aw_free && !queue_full;
   assign gen_burst = store_active_r && !gen_done_r && !issue_status && !queue_full;
   assign gen_write = gen_burst && !err_r && aw_free && !burst_full;
@@ -178,44 +199,59 @@ module bnt_dma_wr
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      gen_pos_r  <= '0;
       gen_beat_r <= '0;
+      gen_left_r <= '0;
       gen_done_r <= 1'b0;
     end else if (accept_store) begin
+      gen_pos_r  <= pos_start(i_st.addr[AXI_ADDR_W-1:BEAT_SHIFT], i_st.tile, i_st.log_pitch);
       gen_beat_r <= '0;
+      gen_left_r <= BEAT_W'(vector_beats(i_st.log_n));
       gen_done_r <= 1'b0;
     end else if (gen_write || gen_skip) begin
+      gen_pos_r  <= pos_advance(gen_pos_r, store_tile_r, store_pitch_r, gen_len);
       gen_beat_r <= gen_beat_r + BEAT_W'(gen_len);
+      gen_left_r <= gen_left_r - BEAT_W'(gen_len);
       if (gen_last) gen_done_r <= 1'b1;
     end
   end
 
   // write address channel
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      aw_valid_r <= 1'b0;
-      aw_id_r    <= '0;
-      aw_addr_r  <= '0;
-      aw_len_r   <= '0;
-    end else if (issue_status) begin
-      aw_valid_r <= 1'b1;
-      aw_id_r    <= STATUS_ID;
-      aw_addr_r  <= i_swr_addr;
-      aw_len_r   <= '0;
-    end else if (gen_write) begin
-      aw_valid_r <= 1'b1;
-      aw_id_r    <= DATA_ID;
-      aw_addr_r  <= gen_addr;
-      aw_len_r   <= 8'(gen_len - 1'b1);
-    end else if (i_axi_awready) begin
-      aw_valid_r <= 1'b0;
+  // A two-entry buffer takes the bursts, so AWREADY reaches only its pop and not the
+  // generator, whose page adder would otherwise follow the input in the same cycle.
+  always_comb begin
+    aw_in = '0;
+    if (issue_status) begin
+      aw_in.id   = STATUS_ID;
+      aw_in.addr = i_swr_addr;
+    end else begin
+      aw_in.id   = DATA_ID;
+      aw_in.addr = pos_addr(gen_pos_r);
+      aw_in.len  = 8'(gen_len - 1'b1);
     end
   end
 
-  assign o_axi_awvalid = aw_valid_r;
-  assign o_axi_awid = aw_id_r;
-  assign o_axi_awaddr = aw_addr_r;
-  assign o_axi_awlen = aw_len_r;
+  assign aw_push = issue_status || gen_write;
+
+  bnt_fifo #(
+      .WIDTH($bits(aw_t)),
+      .DEPTH(2)
+  ) u_aw (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (aw_push),
+      .i_data (aw_in),
+      .i_pop  (o_axi_awvalid && i_axi_awready),
+      .o_data (aw_head),
+      .o_empty(aw_empty),
+      .o_full (aw_full)
+  );
+
+  assign o_axi_awvalid = !aw_empty;
+  assign o_axi_awid = aw_head.id;
+  assign o_axi_awaddr = aw_head.addr;
+  assign o_axi_awlen = aw_head.len;
   assign o_axi_awsize = BEAT_SIZE;
   assign o_axi_awburst = AXI_BURST_INCR;
 
@@ -250,7 +286,13 @@ module bnt_dma_wr
   assign o_sp_rd_buf = store_buf_r;
   always_comb begin
     for (int unsigned e = 0; e < BEAT_ELEMS; e++) begin
-      o_sp_rd_addr[e] = {read_beat_r[BEAT_W-2:0], 1'(e)};
+      logic [LOG_ONCHIP-1:0] elem;
+      elem = {read_beat_r[BEAT_W-2:0], 1'(e)};
+      if (store_tile_r) begin
+        o_sp_rd_addr[e] = LOG_ONCHIP'(tile_spad_addr(MAX_LOG_N_LIMIT'(elem), store_rows_r));
+      end else begin
+        o_sp_rd_addr[e] = elem;
+      end
     end
   end
 
@@ -373,20 +415,20 @@ module bnt_dma_wr
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      bready_r   <= 1'b0;
-      err_r      <= 1'b0;
-      err_resp_r <= '0;
-      err_beat_r <= '0;
+      bready_r     <= 1'b0;
+      err_r        <= 1'b0;
+      err_resp_r   <= '0;
+      err_offset_r <= '0;
     end else begin
       bready_r <= 1'b1;
       if (accept_store) begin
-        err_r      <= 1'b0;
-        err_resp_r <= '0;
-        err_beat_r <= '0;
+        err_r        <= 1'b0;
+        err_resp_r   <= '0;
+        err_offset_r <= '0;
       end else if (b_data && i_axi_bresp[1] && !err_r) begin
-        err_r      <= 1'b1;
-        err_resp_r <= i_axi_bresp;
-        err_beat_r <= burst_head;
+        err_r        <= 1'b1;
+        err_resp_r   <= i_axi_bresp;
+        err_offset_r <= burst_offset(store_tile_r, store_pitch_r, INDEX_W'({burst_head, 1'b0}));
       end
     end
   end
@@ -409,7 +451,7 @@ module bnt_dma_wr
         done_r.status.axi_write <= err_r;
         done_r.status.axi_resp  <= err_resp_r;
         if (err_r)
-          done_r.status.err_addr <= elem_addr(store_base_r, (INDEX_W + 1)'({err_beat_r, 1'b0}));
+          done_r.status.err_addr <= offset_addr(store_base_r, store_hi_next_r, err_offset_r);
       end
     end
   end
@@ -461,6 +503,13 @@ module bnt_dma_wr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       accept_store |-> i_st.log_n != '0 && i_st.log_n <= LOG_N_W'(LOG_ONCHIP) &&
       i_st.addr[BEAT_SHIFT-1:0] == '0 && !i_st.bitrev);
+
+  tile_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      accept_store && i_st.tile |-> i_st.log_n == LOG_N_W'(LOG_ONCHIP) &&
+      i_st.log_rows == LOG_N_W'(LOG_ONCHIP - TILE_LOG_W) && i_st.log_pitch >= LOG_N_W'(TILE_LOG_W) &&
+      {1'b0, i_st.log_rows} + {1'b0, i_st.log_pitch} <= (LOG_N_W + 1)'(MAX_LOG_N_LIMIT) &&
+      i_st.addr[BEAT_SHIFT+TILE_BEAT_SHIFT-1:0] == '0);
 
   status_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
