@@ -4,7 +4,9 @@
 Each job is a header line followed by one line per element: the scratchpad
 image before and after the job, the stage table entry and the factor table
 entry, in hex. The expected image comes from a recursive transform of the
-element values, checked against the direct sum for small sizes.
+element values, checked against the direct sum for small sizes. A batch job
+holds 2^(log_n - log_m) transforms of 2^log_m points, the transform index in
+the high address bits.
 """
 
 import argparse
@@ -47,7 +49,7 @@ def transform(values, root, p):
     return result
 
 
-def make_job(kind, log_n, p, width, rng, buffer, stage_buf, factor_buf):
+def make_job(kind, log_n, p, width, rng):
     n = 1 << log_n
     r = (1 << width) % p
     root = pow(GENERATORS[p], (p - 1) >> log_n, p)
@@ -120,12 +122,76 @@ def make_job(kind, log_n, p, width, rng, buffer, stage_buf, factor_buf):
     else:
         raise ValueError(kind)
 
+    header.update(log_m=log_n)
+    return image, expected, stage, factor, header
+
+
+def batch_job(kind, log_n, log_m, p, width, rng):
+    n = 1 << log_n
+    m = 1 << log_m
+    r = (1 << width) % p
+    root = pow(GENERATORS[p], (p - 1) >> log_m, p)
+    # random past the 2^log_m-point tables, so a read there shows
+    stage = [rng.randrange(p) for _ in range(n)]
+    for s in range(log_m):
+        w_s = pow(root, m >> (s + 1), p)
+        for j in range(1 << s):
+            stage[(1 << s) + j] = pow(w_s, j, p) * r % p
+    scale = [rng.randrange(1, p) for _ in range(n)]
+    factor = [f * r % p for f in scale]
+    x = [rng.randrange(p) for _ in range(n)]
+    header = dict(log_m=log_m, dif=0, pre=0, post=0, skip=0, table=0, const=0)
+
+    def stages(values, dif):
+        out = [0] * n
+        for base in range(0, n, m):
+            if dif:
+                spectrum = transform(values[base:base + m], root, p)
+                for k in range(m):
+                    out[base + k] = spectrum[bitrev(k, log_m)]
+            else:
+                natural = [values[base + bitrev(i, log_m)] for i in range(m)]
+                out[base:base + m] = transform(natural, root, p)
+        return out
+
+    image = x
+    if kind == "batch_dif":
+        expected = stages(x, True)
+        header.update(dif=1)
+    elif kind == "batch_dit":
+        expected = stages(x, False)
+    elif kind == "batch_dif_post":
+        expected = [v * f % p for v, f in zip(stages(x, True), scale)]
+        header.update(dif=1, post=1, table=1)
+    elif kind == "batch_dit_pre":
+        expected = stages([v * f % p for v, f in zip(x, scale)], False)
+        header.update(pre=1, table=1)
+    elif kind == "batch_dit_const":
+        constant = rng.randrange(1, p)
+        expected = [v * constant % p for v in stages(x, False)]
+        header.update(post=1, const=constant * r % p)
+    elif kind == "scale_twice":
+        expected = [v * f * f % p for v, f in zip(x, scale)]
+        header.update(pre=1, post=1, skip=1, table=1)
+    elif kind == "batch_dif_pre_post":
+        scaled = stages([v * f % p for v, f in zip(x, scale)], True)
+        expected = [v * f % p for v, f in zip(scaled, scale)]
+        header.update(dif=1, pre=1, post=1, table=1)
+    else:
+        raise ValueError(kind)
+    return image, expected, stage, factor, header
+
+
+def format_job(job, width, buffer, stage_buf, factor_buf, wait, ready_delay, perf):
+    image, expected, stage, factor, header = job
+    log_n = len(image).bit_length() - 1
     lines = [
-        f"{log_n} {header['dif']} {header['pre']} {header['post']} {header['skip']} "
-        f"{header['table']} {header['const']:x} {buffer} {stage_buf} {factor_buf}"
+        f"{log_n} {header['log_m']} {header['dif']} {header['pre']} {header['post']} "
+        f"{header['skip']} {header['table']} {header['const']:x} {buffer} {stage_buf} "
+        f"{factor_buf} {wait} {ready_delay} {perf}"
     ]
     digits = (width + 3) // 4
-    for e in range(n):
+    for e in range(len(image)):
         lines.append(
             f"{image[e]:0{digits}x} {expected[e]:0{digits}x} "
             f"{stage[e]:0{digits}x} {factor[e]:0{digits}x}"
@@ -133,17 +199,25 @@ def make_job(kind, log_n, p, width, rng, buffer, stage_buf, factor_buf):
     return lines
 
 
+def late_delay(log_n, log_m):
+    """Cycles after which the factor ready comes after the stages even with one lane."""
+    return log_m * ((1 << (log_n - 1)) + 48) + 64
+
+
+RESIDENT_KINDS = ["dif", "dit", "dif_coset", "dit_coset", "dit_inverse", "dit_inverse_coset",
+                  "pointwise"]
+BATCH_KINDS = ["batch_dif", "batch_dit", "batch_dif_post", "batch_dit_pre", "batch_dit_const",
+               "batch_dif_pre_post"]
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--width", type=int, required=True)
     parser.add_argument("--modulus", type=lambda text: int(text, 0), required=True)
     parser.add_argument("--log-n", type=int, nargs="+", required=True)
-    parser.add_argument(
-        "--kinds",
-        nargs="+",
-        default=["dif", "dit", "dif_coset", "dit_coset", "dit_inverse", "dit_inverse_coset",
-                 "pointwise"],
-    )
+    parser.add_argument("--kinds", nargs="+", default=RESIDENT_KINDS + BATCH_KINDS)
+    parser.add_argument("--perf", action="store_true",
+                        help="only the schedule jobs whose cycle counts are checked")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
@@ -151,12 +225,53 @@ def main():
     rng = random.Random(args.seed)
     lines = []
     job = 0
-    for log_n in args.log_n:
-        for kind in args.kinds:
-            stage_buf = rng.randrange(2)
-            lines += make_job(kind, log_n, args.modulus, args.width, rng, job % 2, stage_buf,
-                              1 - stage_buf)
-            job += 1
+
+    def add(made, wait, ready_delay, perf=0):
+        nonlocal job, lines
+        stage_buf = rng.randrange(2)
+        lines += format_job(made, args.width, job % 2, stage_buf, 1 - stage_buf, wait,
+                            ready_delay, perf)
+        job += 1
+
+    if args.perf:
+        # four-step column batches of 2^(log_n - 3) points, then every row length
+        for log_n in args.log_n:
+            log_m = log_n - 3
+            add(batch_job("batch_dif_post", log_n, log_m, args.modulus, args.width, rng), 1, 0, 1)
+            add(batch_job("batch_dit_pre", log_n, log_m, args.modulus, args.width, rng), 1, 0, 1)
+            for log_m in range(1, log_n):
+                for kind in ("batch_dif", "batch_dit"):
+                    add(batch_job(kind, log_n, log_m, args.modulus, args.width, rng), 0, 0, 1)
+            add(make_job("dif", log_n, args.modulus, args.width, rng), 0, 0, 1)
+            add(make_job("dit", log_n, args.modulus, args.width, rng), 0, 0, 1)
+    else:
+        for log_n in args.log_n:
+            for kind in args.kinds:
+                if kind.startswith("batch_"):
+                    continue
+                add(make_job(kind, log_n, args.modulus, args.width, rng), 0, 0)
+            # the same coset and pointwise jobs waiting for their factor table
+            for kind in ("dif_coset", "dit_inverse_coset", "pointwise"):
+                if kind in args.kinds:
+                    add(make_job(kind, log_n, args.modulus, args.width, rng), 1,
+                        late_delay(log_n, log_n))
+            # two factor passes back to back, each waiting for its own ready
+            if "pointwise" in args.kinds:
+                add(batch_job("scale_twice", log_n, 0, args.modulus, args.width, rng), 1,
+                    late_delay(log_n, 0))
+        for log_n in args.log_n:
+            for log_m in range(1, log_n):
+                for kind in args.kinds:
+                    if not kind.startswith("batch_"):
+                        continue
+                    made = batch_job(kind, log_n, log_m, args.modulus, args.width, rng)
+                    table = made[4]["table"]
+                    if kind == "batch_dif_post" and log_m % 2 == 0:
+                        add(made, 0, 0)
+                    elif table or kind == "batch_dit_const":
+                        add(made, 1, late_delay(log_n, log_m))
+                    else:
+                        add(made, 0, 0)
     with open(args.out, "w") as out:
         out.write(f"{job}\n")
         out.write("\n".join(lines) + "\n")

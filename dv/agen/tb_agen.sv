@@ -82,40 +82,46 @@ module tb_agen
   logic [LANES-1:0][FIELD_W-1:0] lane_out_b;
   logic [LANES-1:0][LANE_TAG_W-1:0] lane_out_tag;
   logic [2:0] lane_ops;
+  logic [2:0] scale_ops;
+  logic factor_ready;
+  logic factor_used;
 
   bnt_agen #(
       .LANES     (LANES),
       .LOG_ONCHIP(LOG_ONCHIP),
       .FIELD_W   (FIELD_W)
   ) u_agen (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_cmp_valid (cmp_valid),
-      .i_cmp       (cmp_req),
-      .o_cmp_ready (cmp_ready),
-      .o_cmp_done  (cmp_done),
-      .o_cmp_buf   (cmp_buf),
-      .o_crd_valid (crd_valid),
-      .o_crd_addr  (crd_addr),
-      .i_crd_data  (crd_data),
-      .o_cwr_valid (cwr_valid),
-      .o_cwr_addr  (cwr_addr),
-      .o_cwr_data  (cwr_data),
-      .o_twr_valid (twr_valid),
-      .o_twr_buf   (twr_buf),
-      .o_twr_addr  (twr_addr),
-      .i_twr_data  (twr_data),
-      .o_lane_valid(lane_in_valid),
-      .o_lane_mode (lane_mode),
-      .o_lane_a    (lane_in_a),
-      .o_lane_b    (lane_in_b),
-      .o_lane_w    (lane_in_w),
-      .o_lane_tag  (lane_in_tag),
-      .i_lane_valid(lane_out_valid),
-      .i_lane_a    (lane_out_a),
-      .i_lane_b    (lane_out_b),
-      .i_lane_tag  (lane_out_tag),
-      .o_lane_ops  (lane_ops)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_cmp_valid   (cmp_valid),
+      .i_cmp         (cmp_req),
+      .o_cmp_ready   (cmp_ready),
+      .o_cmp_done    (cmp_done),
+      .o_cmp_buf     (cmp_buf),
+      .o_crd_valid   (crd_valid),
+      .o_crd_addr    (crd_addr),
+      .i_crd_data    (crd_data),
+      .o_cwr_valid   (cwr_valid),
+      .o_cwr_addr    (cwr_addr),
+      .o_cwr_data    (cwr_data),
+      .o_twr_valid   (twr_valid),
+      .o_twr_buf     (twr_buf),
+      .o_twr_addr    (twr_addr),
+      .i_twr_data    (twr_data),
+      .o_lane_valid  (lane_in_valid),
+      .o_lane_mode   (lane_mode),
+      .o_lane_a      (lane_in_a),
+      .o_lane_b      (lane_in_b),
+      .o_lane_w      (lane_in_w),
+      .o_lane_tag    (lane_in_tag),
+      .i_lane_valid  (lane_out_valid),
+      .i_lane_a      (lane_out_a),
+      .i_lane_b      (lane_out_b),
+      .i_lane_tag    (lane_out_tag),
+      .o_lane_ops    (lane_ops),
+      .o_scale_ops   (scale_ops),
+      .i_factor_ready(factor_ready),
+      .o_factor_used (factor_used)
   );
 
   bnt_spad #(
@@ -179,18 +185,96 @@ module tb_agen
   // job image
   logic [FIELD_W-1:0] image[ELEMENTS];
   logic [FIELD_W-1:0] expected[ELEMENTS];
+  logic [FIELD_W-1:0] factor_table[ELEMENTS];
   longint cycle;
   longint lane_op_count;
+  longint scale_op_count;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cycle <= 0;
       lane_op_count <= 0;
+      scale_op_count <= 0;
     end else begin
       cycle <= cycle + 1;
       lane_op_count <= lane_op_count + longint'(lane_ops);
+      scale_op_count <= scale_op_count + longint'(scale_ops);
     end
   end
+
+  // factor handshake of the running job
+  int job_index;
+  logic job_waits;
+  logic job_factor_buf;
+  int handshake_errors;
+  int used_pulses;
+  longint last_read_cycle;
+  longint last_factor_read_cycle;
+
+  always @(posedge i_clk) begin
+    int unsigned valid_lanes;
+    if (i_rst_n && computing) begin
+      if (|crd_valid) last_read_cycle = cycle;
+      if (|twr_valid && twr_buf == job_factor_buf) begin
+        last_factor_read_cycle = cycle;
+        if (job_waits && !factor_ready) begin
+          handshake_errors++;
+          $error("job %0d: factor read at cycle %0d while the factor ready is low", job_index,
+                 cycle);
+        end
+      end
+      if (factor_used) begin
+        used_pulses++;
+        if (!job_waits) begin
+          handshake_errors++;
+          $error("job %0d: factor used pulse from a job that does not wait", job_index);
+        end else if (cycle <= last_factor_read_cycle + TW_RD_LATENCY) begin
+          handshake_errors++;
+          $error("job %0d: factor used at cycle %0d, last factor read at cycle %0d", job_index,
+                 cycle, last_factor_read_cycle);
+        end
+      end
+      valid_lanes = $countones(lane_in_valid);
+      if (scale_ops != (lane_mode == LANE_SCALE ? 3'(valid_lanes) : 3'd0)) begin
+        handshake_errors++;
+        $error("job %0d: %0d scale ops with %0d lanes in mode %s", job_index, scale_ops,
+               valid_lanes, lane_mode.name());
+      end
+    end else if (i_rst_n && factor_used) begin
+      handshake_errors++;
+      $error("factor used pulse outside a job");
+    end
+  end
+
+  // The table is garbage until the ready rises and again from the cycle after the used pulse,
+  // as when the twiddle unit builds the next table, so a read outside the window corrupts
+  // the result as well as tripping the check above.
+  task automatic scramble_factors(input logic buffer, input int unsigned count);
+    for (int unsigned element = 0; element < count; element++) begin
+      u_twiddle.write_entry(buffer, element, FIELD_W'($urandom));
+    end
+  endtask
+
+  task automatic drive_factor_ready(input int passes, input int delay, input logic buffer,
+                                    input int unsigned count);
+    for (int pass = 0; pass < passes; pass++) begin
+      repeat (delay) @(negedge i_clk);
+      if (delay > 0 && cycle - last_read_cycle < longint'(LANE_LATENCY + 8)) begin
+        handshake_errors++;
+        $error("job %0d: factor ready is not late, last read at cycle %0d, ready at %0d",
+               job_index, last_read_cycle, cycle);
+      end
+      for (int unsigned element = 0; element < count; element++) begin
+        u_twiddle.write_entry(buffer, element, factor_table[element]);
+      end
+      factor_ready = 1'b1;
+      @(negedge i_clk);
+      while (!factor_used) @(negedge i_clk);
+      @(negedge i_clk);
+      factor_ready = 1'b0;
+      scramble_factors(buffer, count);
+    end
+  endtask
 
   task automatic dma_write(input logic buffer, input int unsigned count);
     for (int unsigned element = 0; element < count; element += 2) begin
@@ -258,12 +342,18 @@ module tb_agen
     longint start;
     longint cycles;
     longint ops;
-    int log_n, dif, pre, post, skip, table_scale, buffer, stage_buf, factor_buf;
+    longint scale_ops_before;
+    longint expected_ops;
+    longint expected_scale_ops;
+    longint ideal;
+    int log_n, log_m, dif, pre, post, skip, table_scale, buffer, stage_buf, factor_buf;
+    int factor_wait, ready_delay, perf, perf_slack, waiting_passes, lanes_used;
     logic [FIELD_W-1:0] scale_const, in_value, out_value, stage_value, factor_value;
     int unsigned count;
 
     if (!$value$plusargs("jobs=%s", path)) $fatal(1, "+jobs=FILE is required");
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("perf_slack=%d", perf_slack)) perf_slack = -1;
     void'($urandom(seed));
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
@@ -282,6 +372,10 @@ module tb_agen
     bench_drd_valid = 1'b0;
     bench_drd_buf = 1'b0;
     bench_drd_addr = '0;
+    factor_ready = 1'b0;
+    job_waits = 1'b0;
+    job_factor_buf = 1'b0;
+    handshake_errors = 0;
     repeat (4) @(posedge i_clk);
     i_rst_n <= 1'b1;
     @(posedge i_clk);
@@ -289,8 +383,9 @@ module tb_agen
     for (int job = 0; job < jobs; job++) begin
       if ($fscanf(
               fd,
-              "%d %d %d %d %d %d %h %d %d %d",
+              "%d %d %d %d %d %d %d %h %d %d %d %d %d %d",
               log_n,
+              log_m,
               dif,
               pre,
               post,
@@ -299,28 +394,49 @@ module tb_agen
               scale_const,
               buffer,
               stage_buf,
-              factor_buf
-          ) != 10) begin
+              factor_buf,
+              factor_wait,
+              ready_delay,
+              perf
+          ) != 14) begin
         $fatal(1, "bad header of job %0d", job);
       end
       count = 1 << log_n;
       if (log_n > LOG_ONCHIP) $fatal(1, "job %0d does not fit", job);
+      if (perf != 0 && perf_slack < 0) $fatal(1, "job %0d checks its cycles: +perf_slack=N", job);
+      waiting_passes = factor_wait != 0 && table_scale != 0 ? pre + post : 0;
       for (int unsigned element = 0; element < count; element++) begin
         if ($fscanf(fd, "%h %h %h %h", in_value, out_value, stage_value, factor_value) != 4) begin
           $fatal(1, "bad element %0d of job %0d", element, job);
         end
         image[element] = in_value;
         expected[element] = out_value;
+        factor_table[element] = factor_value;
         u_twiddle.write_entry(stage_buf[0], element, stage_value);
         u_twiddle.write_entry(factor_buf[0], element, factor_value);
       end
+      if (waiting_passes != 0) scramble_factors(factor_buf[0], count);
 
       dma_write(buffer[0], count);
+
+      job_index = job;
+      job_waits = waiting_passes != 0;
+      job_factor_buf = factor_buf[0];
+      used_pulses = 0;
+      last_read_cycle = cycle;
+      last_factor_read_cycle = -longint'(TW_RD_LATENCY) - 1;
+      if (waiting_passes != 0) begin
+        fork
+          drive_factor_ready(waiting_passes, ready_delay, factor_buf[0], count);
+        join_none
+      end
 
       cmp_req <= '0;
       cmp_req.slot <= JOB_ID_W'(job);
       cmp_req.buf_sel <= buffer[0];
       cmp_req.log_n <= LOG_N_W'(log_n);
+      cmp_req.log_m <= LOG_N_W'(log_m);
+      cmp_req.factor_wait <= factor_wait[0];
       cmp_req.dif <= dif[0];
       cmp_req.pre_scale <= pre[0];
       cmp_req.post_scale <= post[0];
@@ -334,7 +450,8 @@ module tb_agen
       while (!cmp_ready) @(posedge i_clk);
       cmp_valid <= 1'b0;
       start = cycle;
-      ops   = lane_op_count;
+      ops = lane_op_count;
+      scale_ops_before = scale_op_count;
       computing <= 1'b1;
       @(posedge i_clk);
       while (!cmp_done) begin
@@ -342,18 +459,52 @@ module tb_agen
         @(posedge i_clk);
       end
       cycles = cycle - start;
+      repeat (TW_RD_LATENCY + 2) @(posedge i_clk);
       computing <= 1'b0;
       @(posedge i_clk);
-      @(posedge i_clk);
-      $display(
-          "job %0d: log_n %0d dif %0d pre %0d post %0d skip %0d table %0d, %0d cycles, %0d lane ops",
-          job, log_n, dif, pre, post, skip, table_scale, cycles, lane_op_count - ops);
+      disable fork;
+      factor_ready = 1'b0;
+      $display("job %0d: log_n %0d log_m %0d dif %0d pre %0d post %0d skip %0d table %0d wait %0d,",
+               job, log_n, log_m, dif, pre, post, skip, table_scale, factor_wait,
+               " %0d cycles, %0d lane ops, %0d scale ops", cycles, lane_op_count - ops,
+               scale_op_count - scale_ops_before);
+
+      // slot counts
+      expected_scale_ops = longint'((pre + post) * count);
+      expected_ops = expected_scale_ops + longint'(skip != 0 ? 0 : log_m * count / 2);
+      if (lane_op_count - ops != expected_ops ||
+          scale_op_count - scale_ops_before != expected_scale_ops) begin
+        errors++;
+        $error("job %0d: %0d lane ops and %0d scale ops, expected %0d and %0d", job,
+               lane_op_count - ops, scale_op_count - scale_ops_before, expected_ops,
+               expected_scale_ops);
+      end
+      if (used_pulses != waiting_passes) begin
+        errors++;
+        $error("job %0d: %0d factor used pulses for %0d waiting passes", job, used_pulses,
+               waiting_passes);
+      end
+
+      // schedule length against one group per cycle and the lane latency
+      lanes_used = count / 2 < LANES ? count / 2 : LANES;
+      ideal = longint'((skip != 0 ? 0 : log_m * (count / 2) / lanes_used) +
+                       (pre + post) * ((count + LANES - 1) / LANES) + LANE_LATENCY);
+      if (perf != 0) begin
+        $display("perf: job %0d log_n %0d log_m %0d dif %0d pre %0d post %0d,", job, log_n, log_m,
+                 dif, pre, post, " %0d cycles, ideal %0d, overhead %0d", cycles, ideal,
+                 cycles - ideal);
+        if (cycles > ideal + perf_slack) begin
+          errors++;
+          $error("job %0d: %0d cycles, above %0d", job, cycles, ideal + perf_slack);
+        end
+      end
 
       dma_check(buffer[0], count, job, errors);
       checked++;
     end
     $fclose(fd);
 
+    errors += handshake_errors;
     if (errors != 0 || checked != jobs)
       $error("agen test failed: %0d errors, %0d of %0d jobs", errors, checked, jobs);
     else

@@ -33,7 +33,10 @@ module bnt_agen
     input  logic       [  LANES-1:0][   FIELD_W-1:0] i_lane_a,
     input  logic       [  LANES-1:0][   FIELD_W-1:0] i_lane_b,
     input  logic       [  LANES-1:0][LANE_TAG_W-1:0] i_lane_tag,
-    output logic       [        2:0]                 o_lane_ops
+    output logic       [        2:0]                 o_lane_ops,
+    output logic       [        2:0]                 o_scale_ops,
+    input  logic                                     i_factor_ready,
+    output logic                                     o_factor_used
 );
 
   localparam int unsigned ADDR_W = LOG_ONCHIP;
@@ -50,6 +53,7 @@ module bnt_agen
   // pass layout: group bits, lane offsets and twiddle sharing
   typedef struct packed {
     logic                         scale;
+    logic                         factor_wait;
     logic [LOG_N_W-1:0]           stage;
     logic [ADDR_W-1:0]            mask;
     logic [ADDR_W-1:0]            pair;
@@ -65,6 +69,8 @@ module bnt_agen
     logic                         has_dep;
     logic [ADDR_W-1:0]            dep;
     logic                         scale;
+    logic                         factor_wait;
+    logic                         ends_pass;
     logic [LANES-1:0]             lane_on;
     logic [LANES-1:0][ADDR_W-1:0] addr_a;
     logic [LANES-1:0][ADDR_W-1:0] addr_b;
@@ -84,7 +90,7 @@ module bnt_agen
   // verilator lint_off UNUSEDSIGNAL
   function automatic logic [PASS_W-1:0] pass_count(input cmp_req_t req);
     return PASS_W'(req.pre_scale) + PASS_W'(req.post_scale) +
-        (req.skip_stages ? PASS_W'(1'b0) : PASS_W'(req.log_n));
+        (req.skip_stages ? PASS_W'(1'b0) : PASS_W'(req.log_m));
   endfunction
 
   function automatic logic [1:0] residue3(input logic [LOG_N_W-1:0] value);
@@ -150,8 +156,8 @@ module bnt_agen
     elements_mask = ~({ADDR_W{1'b1}} << req.log_n);
     stage_index = pass - PASS_W'(req.pre_scale);
     stage_pass = !req.skip_stages && !(req.pre_scale && pass == '0) &&
-        stage_index < PASS_W'(req.log_n);
-    stage = req.dif ? req.log_n - LOG_N_W'(1'b1) - LOG_N_W'(stage_index) : LOG_N_W'(stage_index);
+        stage_index < PASS_W'(req.log_m);
+    stage = req.dif ? req.log_m - LOG_N_W'(1'b1) - LOG_N_W'(stage_index) : LOG_N_W'(stage_index);
 
     // the extra bits take the two residues mod 3 that the pair bit leaves
     stage_residue = residue3(stage);
@@ -164,6 +170,7 @@ module bnt_agen
 
     layout = '0;
     layout.scale = !stage_pass;
+    layout.factor_wait = !stage_pass && req.scale_table && req.factor_wait;
     layout.stage = stage;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       if (stage_pass) begin
@@ -231,6 +238,8 @@ module bnt_agen
     gen_group.has_dep = gen_has_prev_r;
     gen_group.dep = extract(base | gen_layout_r.mask, gen_prev_mask_r);
     gen_group.scale = gen_layout_r.scale;
+    gen_group.factor_wait = gen_layout_r.factor_wait;
+    gen_group.ends_pass = gen_group_r == gen_layout_r.last_group;
     gen_group.lane_on = gen_layout_r.lane_on;
     gen_group.twiddle_read = gen_layout_r.twiddle_read;
     gen_group.twiddle_source = gen_layout_r.twiddle_source;
@@ -312,11 +321,14 @@ module bnt_agen
   logic   cand_valid_r;
   group_t cand_r;
   logic   dep_ready;
+  logic   factor_ok;
+  logic   factor_spent_r;
   logic   issue;
 
   assign dep_ready = !cand_r.has_dep || retire_pass_r == cand_r.pass ||
       (retire_pass_r == cand_r.pass - PASS_W'(1'b1) && retire_group_r > cand_r.dep);
-  assign issue = cand_valid_r && dep_ready;
+  assign factor_ok = !cand_r.factor_wait || (i_factor_ready && !factor_spent_r);
+  assign issue = cand_valid_r && dep_ready && factor_ok;
   assign cand_load = !cand_valid_r || issue;
 
   always_ff @(posedge i_clk) begin
@@ -326,6 +338,26 @@ module bnt_agen
 
   always_ff @(posedge i_clk) begin
     if (cand_load) cand_r <= gen_group;
+  end
+
+  // factor table handshake, released once the last read of the pass has its data
+  logic factor_last_issue;
+  logic [TW_RD_LATENCY+1:0] factor_release_r;
+
+  assign factor_last_issue = issue && cand_r.factor_wait && cand_r.ends_pass;
+  assign o_factor_used = factor_release_r[TW_RD_LATENCY+1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) factor_release_r <= '0;
+    else factor_release_r <= {factor_release_r[TW_RD_LATENCY:0], factor_last_issue};
+  end
+
+  // The ready of a released table may still be high for a cycle after the pulse, so the
+  // next factor pass also waits for it to drop.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) factor_spent_r <= 1'b0;
+    else if (factor_last_issue) factor_spent_r <= 1'b1;
+    else if (!i_factor_ready && factor_release_r == '0) factor_spent_r <= 1'b0;
   end
 
   // scratchpad and twiddle reads
@@ -402,6 +434,7 @@ module bnt_agen
   always_comb begin
     o_lane_ops = '0;
     for (int unsigned lane = 0; lane < LANES; lane++) o_lane_ops += LANE_OPS_W'(o_lane_valid[lane]);
+    o_scale_ops = lane_in.scale ? o_lane_ops : '0;
   end
 
   // write back
@@ -537,5 +570,8 @@ module bnt_agen
   assert property (@(posedge i_clk) disable iff (!i_rst_n) retire |-> i_lane_valid[0]);
   a_no_retire_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) retire |-> busy_r);
+  a_log_m_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      accept && !i_cmp.skip_stages |-> i_cmp.log_m <= i_cmp.log_n);
 
 endmodule
