@@ -11,6 +11,19 @@ module bnt_twiddle_tb;
   localparam int unsigned RESET_CYCLES = 4;
   localparam int unsigned BUILD_LIMIT = 4 * ENTRIES + 2000;
   localparam int unsigned REPORT_LIMIT = 20;
+  localparam int unsigned MAX_BATCHES = 32;
+  localparam int unsigned COLUMN_W = LOG_ONCHIP - TILE_LOG_W;
+  localparam int unsigned IDLE_LIMIT = bnt_twiddle_pkg::TW_DEP_GAP + 8;
+  localparam int unsigned CANCEL_DELAY = 30;
+  localparam int unsigned LATE_CYCLES = 2 * ENTRIES + 300;
+  // a batch table of a 2^12-entry buffer is due within this many cycles of its start
+  localparam int unsigned BATCH_BUDGET = 4400;
+
+  // when a stream is cancelled
+  localparam int unsigned CANCEL_NONE = 0;
+  localparam int unsigned CANCEL_STAGES = 1;
+  localparam int unsigned CANCEL_BUILD = 2;
+  localparam int unsigned CANCEL_READY = 3;
 
   logic clk;
   logic rst_n;
@@ -29,6 +42,9 @@ module bnt_twiddle_tb;
   logic dwr_buf;
   logic [1:0][LOG_ONCHIP-1:0] dwr_addr;
   logic [1:0][FIELD_W-1:0] dwr_data;
+  logic factor_ready;
+  logic factor_used;
+  logic cancel;
 
   // cases from the model
   logic [31:0] count_mem[1];
@@ -38,6 +54,9 @@ module bnt_twiddle_tb;
   logic [255:0] step_mem[MAX_CASES];
   logic [255:0] stage_mem[MAX_CASES*ENTRIES];
   logic [255:0] factor_mem[MAX_CASES*ENTRIES];
+  logic [31:0] stream_mem[MAX_CASES];
+  logic [31:0] batch_base_mem[MAX_CASES];
+  logic [255:0] batch_mem[MAX_BATCHES*ENTRIES];
 
   // what each buffer must hold
   logic [FIELD_W-1:0] expect_data[2][ENTRIES];
@@ -45,10 +64,23 @@ module bnt_twiddle_tb;
 
   longint unsigned cycle;
   int unsigned compared;
+  int unsigned compared_in[2];
   int unsigned mismatches;
   int unsigned done_count;
   int unsigned passed;
   int unsigned failed;
+
+  // stream monitor, sampled on the falling edge
+  bit stream_open;
+  bit ready_q;
+  longint unsigned done_cycle;
+  longint unsigned used_cycle;
+  longint unsigned ready_cycle;
+  int unsigned ready_while_open;
+  int unsigned stray_factor_ready;
+  int unsigned batch_count;
+  longint unsigned batch_cycles_min;
+  longint unsigned batch_cycles_max;
 
   // read checks, two cycles deep
   typedef struct {
@@ -73,6 +105,9 @@ module bnt_twiddle_tb;
       .o_done_valid   (done_valid),
       .o_done_slot    (done_slot),
       .o_done_bad_root(done_bad_root),
+      .o_factor_ready (factor_ready),
+      .i_factor_used  (factor_used),
+      .i_cancel       (cancel),
       .i_rd_valid     (rd_valid),
       .i_rd_buf       (rd_buf),
       .i_rd_addr      (rd_addr),
@@ -91,6 +126,17 @@ module bnt_twiddle_tb;
     if (rst_n && done_valid) done_count++;
   end
 
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (done_valid) done_cycle = cycle;
+      if (factor_used) used_cycle = cycle;
+      if (factor_ready && !ready_q) ready_cycle = cycle;
+      if (stream_open && req_ready) ready_while_open++;
+      if (factor_ready && !stream_open) stray_factor_ready++;
+    end
+    ready_q = rst_n && factor_ready;
+  end
+
   // read monitor
   always @(posedge clk) begin
     if (rst_n) begin
@@ -98,6 +144,7 @@ module bnt_twiddle_tb;
         if (read_stage2.valid[lane]
             && expect_known[read_stage2.buf_sel][read_stage2.addr[lane]]) begin
           compared++;
+          compared_in[read_stage2.buf_sel]++;
           if (rd_data[lane] !== expect_data[read_stage2.buf_sel][read_stage2.addr[lane]]) begin
             mismatches++;
             if (mismatches <= REPORT_LIMIT) begin
@@ -123,6 +170,8 @@ module bnt_twiddle_tb;
     dwr_buf <= 1'b0;
     dwr_addr <= '0;
     dwr_data <= '0;
+    factor_used <= 1'b0;
+    cancel <= 1'b0;
   endtask
 
   function automatic logic [FIELD_W-1:0] random_word();
@@ -157,6 +206,19 @@ module bnt_twiddle_tb;
     dwr_valid <= 1'b0;
   endtask
 
+  // a request must be taken within the watchdog
+  task automatic wait_accept();
+    longint unsigned start_cycle;
+    start_cycle = cycle;
+    do @(posedge clk); while (!req_ready && cycle - start_cycle < 64'(BUILD_LIMIT));
+    if (!req_ready) begin
+      $display("twiddle: request not taken within %0d cycles", BUILD_LIMIT);
+      failed++;
+      $error("twiddle: request watchdog");
+      $finish;
+    end
+  endtask
+
   // One group of reads. Lanes read an aligned run of entries, which sit in distinct banks;
   // in the mixed pattern some lanes idle and some repeat lane 0's entry.
   task automatic read_group(input bit buffer, input int unsigned base, input bit mixed);
@@ -169,8 +231,12 @@ module bnt_twiddle_tb;
     end
   endtask
 
-  task automatic read_buffer(input bit buffer, input bit mixed);
-    for (int unsigned base = 0; base < ENTRIES; base += LANES) read_group(buffer, base, mixed);
+  // Entries are read from the top down, so the first reads of a batch table find the
+  // transform written last.
+  task automatic read_buffer(input bit buffer, input bit mixed, input bit descending = 1'b0);
+    for (int unsigned group = 0; group < ENTRIES / LANES; group++) begin
+      read_group(buffer, LANES * (descending ? ENTRIES / LANES - 1 - group : group), mixed);
+    end
     @(posedge clk);
     rd_valid <= '0;
     repeat (TW_RD_LATENCY + 1) @(posedge clk);
@@ -189,7 +255,9 @@ module bnt_twiddle_tb;
 
   function automatic tw_req_t request_of(input int unsigned index);
     logic [31:0] control;
+    logic [31:0] stream;
     control = control_mem[index];
+    stream  = stream_mem[index];
     return
     '{
         slot: control[1:0],
@@ -200,7 +268,12 @@ module bnt_twiddle_tb;
         factor_buf: control[9],
         factor_start: start_mem[index],
         factor_step: step_mem[index],
-        factor_bitrev: control[10]
+        factor_bitrev: control[10],
+        pre_squares: stream[4:0],
+        stream_en: stream[5],
+        stream_squares: stream[10:6],
+        stream_log_wrap: stream[15:11],
+        stream_log_batches: stream[20:16]
     }
     ;
   endfunction
@@ -217,7 +290,7 @@ module bnt_twiddle_tb;
     request = request_of(index);
     for (int entry = 0; entry < ENTRIES; entry++) begin
       expect_known[request.stage_buf][entry] = 1'b0;
-      if (request.factor_en) expect_known[request.factor_buf][entry] = 1'b0;
+      if (request.factor_en || request.stream_en) expect_known[request.factor_buf][entry] = 1'b0;
     end
   endtask
 
@@ -242,12 +315,13 @@ module bnt_twiddle_tb;
   endtask
 
   // every entry of a buffer must be known and compared
-  task automatic check_buffer(input bit buffer, inout bit ok);
+  task automatic check_buffer(input bit buffer, inout bit ok, input bit descending = 1'b0);
     int unsigned compared_before;
-    compared_before = compared;
-    read_buffer(buffer, 1'b0);
-    if (compared - compared_before != ENTRIES) begin
-      $display("twiddle: buffer %0d: %0d entries compared", buffer, compared - compared_before);
+    compared_before = compared_in[buffer];
+    read_buffer(buffer, 1'b0, descending);
+    if (compared_in[buffer] - compared_before != ENTRIES) begin
+      $display("twiddle: buffer %0d: %0d entries compared", buffer,
+               compared_in[buffer] - compared_before);
       ok = 1'b0;
     end
   endtask
@@ -323,7 +397,7 @@ module bnt_twiddle_tb;
     repeat ($urandom_range(0, 3)) @(posedge clk);
     req <= request;
     req_valid <= 1'b1;
-    do @(posedge clk); while (!req_ready);
+    wait_accept();
     done_before = done_count;
     req_valid <= 1'b0;
     req <= '0;
@@ -369,7 +443,7 @@ module bnt_twiddle_tb;
 
     req <= request_of(first);
     req_valid <= 1'b1;
-    do @(posedge clk); while (!req_ready);
+    wait_accept();
     req <= request_of(second);
     @(posedge clk);
     if (req_ready) begin
@@ -398,12 +472,234 @@ module bnt_twiddle_tb;
     finish_case(second, ok, mismatches_before);
   endtask
 
+  // The unit must be idle again within the drain of its multiplier, with no table offered.
+  task automatic wait_idle(input int unsigned index, inout bit ok);
+    int unsigned waited;
+    waited = 0;
+    while (!req_ready && waited < IDLE_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!req_ready) begin
+      $display("twiddle: case %0d: not ready for a request %0d cycles after the stream", index,
+               IDLE_LIMIT);
+      ok = 1'b0;
+    end
+    repeat (2) @(posedge clk);
+  endtask
+
+  // let reads in flight return before a counted check
+  task automatic stop_reads();
+    rd_valid <= '0;
+    repeat (TW_RD_LATENCY + 1) @(posedge clk);
+  endtask
+
+  task automatic pulse_cancel();
+    cancel <= 1'b1;
+    @(posedge clk);
+    cancel <= 1'b0;
+  endtask
+
+  task automatic pulse_used();
+    factor_used <= 1'b1;
+    @(posedge clk);
+    factor_used <= 1'b0;
+  endtask
+
+  // wait for a batch table while the lanes read the stage tables
+  task automatic wait_batch(input int unsigned index, input int unsigned batch, input bit stage_buf,
+                            input longint unsigned start_cycle, inout bit ok);
+    longint unsigned build_cycles;
+    while (!factor_ready && cycle - start_cycle < 64'(BUILD_LIMIT)) begin
+      read_other(stage_buf);
+      @(posedge clk);
+    end
+    if (!factor_ready) begin
+      $display("twiddle: case %0d: batch %0d not ready within %0d cycles", index, batch,
+               BUILD_LIMIT);
+      failed++;
+      $error("twiddle: stream watchdog");
+      $finish;
+    end
+    build_cycles = ready_cycle - (batch == 0 ? done_cycle : used_cycle);
+    $display("twiddle: case %0d: batch %0d ready %0d cycles after %s", index, batch, build_cycles,
+             batch == 0 ? "done" : "the previous batch was used");
+    if (batch != 0) begin
+      batch_count++;
+      if (build_cycles < batch_cycles_min) batch_cycles_min = build_cycles;
+      if (build_cycles > batch_cycles_max) batch_cycles_max = build_cycles;
+      if (LOG_ONCHIP == 12 && build_cycles > BATCH_BUDGET) begin
+        $display("twiddle: case %0d: batch %0d took %0d cycles, more than %0d", index, batch,
+                 build_cycles, BATCH_BUDGET);
+        ok = 1'b0;
+      end
+    end
+  endtask
+
+  task automatic expect_batch(input int unsigned index, input int unsigned batch,
+                              input bit factor_buf);
+    int unsigned first;
+    first = (batch_base_mem[index] + batch) * ENTRIES;
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      expect_data[factor_buf][entry]  = batch_mem[first+entry][FIELD_W-1:0];
+      expect_known[factor_buf][entry] = 1'b1;
+    end
+  endtask
+
+  task automatic forget_buffer(input bit buffer);
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) expect_known[buffer][entry] = 1'b0;
+  endtask
+
+  // A factor stream: stage tables, then every batch table checked whole in turn.
+  task automatic run_stream_case(input int unsigned index);
+    tw_req_t request;
+    logic [31:0] stream;
+    int unsigned batches;
+    int unsigned cancel_mode;
+    int unsigned event_batch;
+    int unsigned mismatches_before;
+    int unsigned done_before;
+    int unsigned stray_before;
+    int unsigned open_before;
+    longint unsigned build_cycles;
+    longint unsigned start_cycle;
+    bit expect_bad;
+    bit late;
+    bit cancelled;
+    bit ok;
+
+    request = request_of(index);
+    stream = stream_mem[index];
+    batches = 1 << stream[20:16];
+    cancel_mode = 32'(stream[22:21]);
+    event_batch = 32'(stream[25:23]);
+    late = stream[26];
+    expect_bad = control_mem[index][11];
+    cancelled = 1'b0;
+    ok = 1'b1;
+    mismatches_before = mismatches;
+    stray_before = stray_factor_ready;
+    open_before = ready_while_open;
+
+    scribble(1'b0);
+    scribble(1'b1);
+    forget_targets(index);
+    req <= request;
+    req_valid <= 1'b1;
+    wait_accept();
+    done_before = done_count;
+    stream_open = 1'b1;
+    req_valid <= 1'b0;
+    req <= '0;
+
+    if (cancel_mode == CANCEL_STAGES) begin
+      repeat (CANCEL_DELAY) @(posedge clk);
+      if (done_count != done_before) begin
+        $display("twiddle: case %0d: stage tables done before the cancel", index);
+        ok = 1'b0;
+      end
+      pulse_cancel();
+      stream_open = 1'b0;
+      cancelled   = 1'b1;
+      wait_idle(index, ok);
+    end else begin
+      wait_done(index, !request.stage_buf, OTHER_IDLE, build_cycles, ok);
+      if (expect_bad) stream_open = 1'b0;
+      $display("twiddle: case %0d: log_n %0d, %0d cycles from request to done", index,
+               request.log_n, build_cycles);
+      @(posedge clk);
+    end
+
+    if (expect_bad && !cancelled) begin
+      stream_open = 1'b0;
+      wait_idle(index, ok);
+      repeat (2 * bnt_twiddle_pkg::TW_DEP_GAP) @(posedge clk);
+    end else if (!cancelled) begin
+      expect_tables(index);
+      for (int unsigned batch = 0; batch < batches && !cancelled; batch++) begin
+        start_cycle = cycle;
+        if (cancel_mode == CANCEL_BUILD && batch == event_batch) begin
+          for (int unsigned wait_cycle = 0; wait_cycle < ENTRIES / 2; wait_cycle++) begin
+            read_other(request.stage_buf);
+            @(posedge clk);
+          end
+          stop_reads();
+          if (factor_ready) begin
+            $display("twiddle: case %0d: batch %0d ready too early to cancel", index, batch);
+            ok = 1'b0;
+          end
+          pulse_cancel();
+          stream_open = 1'b0;
+          cancelled   = 1'b1;
+          wait_idle(index, ok);
+        end else begin
+          if (batch == 0) check_buffer(request.stage_buf, ok);
+          expect_batch(index, batch, request.factor_buf);
+          wait_batch(index, batch, request.stage_buf, start_cycle, ok);
+          check_buffer(request.factor_buf, ok, 1'b1);
+          if (cancel_mode == CANCEL_READY && batch == event_batch) begin
+            pulse_cancel();
+            stream_open = 1'b0;
+            cancelled   = 1'b1;
+            wait_idle(index, ok);
+          end else begin
+            if (late && batch == 1) begin
+              for (int unsigned wait_cycle = 0; wait_cycle < LATE_CYCLES; wait_cycle++) begin
+                read_other(request.stage_buf);
+                @(posedge clk);
+                if (!factor_ready) begin
+                  $display("twiddle: case %0d: batch %0d withdrawn before its use", index, batch);
+                  ok = 1'b0;
+                end
+              end
+              stop_reads();
+              check_buffer(request.factor_buf, ok);
+            end
+            pulse_used();
+            forget_buffer(request.factor_buf);
+            @(negedge clk);
+            if (factor_ready) begin
+              $display("twiddle: case %0d: batch %0d still offered after its use", index, batch);
+              ok = 1'b0;
+            end
+          end
+        end
+      end
+      if (!cancelled) begin
+        stream_open = 1'b0;
+        wait_idle(index, ok);
+      end
+      check_buffer(request.stage_buf, ok);
+    end
+
+    if (done_count != done_before + (cancel_mode == CANCEL_STAGES ? 0 : 1)) begin
+      $display("twiddle: case %0d: %0d done pulses", index, done_count - done_before);
+      ok = 1'b0;
+    end
+    if (stray_factor_ready != stray_before || ready_while_open != open_before) begin
+      $display("twiddle: case %0d: table offered outside the stream %0d cycles, %s %0d cycles",
+               index, stray_factor_ready - stray_before, "ready while the stream was open",
+               ready_while_open - open_before);
+      ok = 1'b0;
+    end
+    forget_buffer(request.factor_buf);
+    finish_case(index, ok, mismatches_before);
+  endtask
+
   initial begin
     string dir;
     int pair_first;
     int pair_second;
     cycle = 0;
+    stream_open = 1'b0;
+    ready_q = 1'b0;
+    ready_while_open = 0;
+    stray_factor_ready = 0;
+    batch_count = 0;
+    batch_cycles_min = '1;
+    batch_cycles_max = 0;
     compared = 0;
+    compared_in = '{0, 0};
     mismatches = 0;
     done_count = 0;
     passed = 0;
@@ -424,9 +720,18 @@ module bnt_twiddle_tb;
     $readmemh({dir, "/step.hex"}, step_mem);
     $readmemh({dir, "/stage.hex"}, stage_mem);
     $readmemh({dir, "/factor.hex"}, factor_mem);
+    $readmemh({dir, "/stream.hex"}, stream_mem);
+    $readmemh({dir, "/batch_base.hex"}, batch_base_mem);
+    $readmemh({dir, "/batches.hex"}, batch_mem);
     if (count_mem[0] == 0 || count_mem[0] > MAX_CASES) begin
       $error("twiddle: %0d cases read from %s", count_mem[0], dir);
       $finish;
+    end
+    for (int unsigned index = 0; index < count_mem[0]; index++) begin
+      if (batch_base_mem[index] + (1 << stream_mem[index][20:16]) > MAX_BATCHES) begin
+        $error("twiddle: case %0d needs more than %0d batch tables", index, MAX_BATCHES);
+        $finish;
+      end
     end
 
     rst_n = 1'b0;
@@ -435,13 +740,16 @@ module bnt_twiddle_tb;
     rst_n <= 1'b1;
     @(posedge clk);
 
-    for (int unsigned index = 0; index < count_mem[0]; index++) run_case(index);
+    for (int unsigned index = 0; index < count_mem[0]; index++) begin
+      if (stream_mem[index][5]) run_stream_case(index);
+      else run_case(index);
+    end
 
     // the first good single-buffer builds of each buffer
     pair_first  = -1;
     pair_second = -1;
     for (int index = 0; index < int'(count_mem[0]); index++) begin
-      if (!control_mem[index][11] && !control_mem[index][8]) begin
+      if (!control_mem[index][11] && !control_mem[index][8] && !stream_mem[index][5]) begin
         if (pair_first < 0) pair_first = index;
         else if (pair_second < 0 && control_mem[index][7] != control_mem[pair_first][7]) begin
           pair_second = index;
@@ -453,6 +761,18 @@ module bnt_twiddle_tb;
       failed++;
     end else run_pair(pair_first, pair_second);
 
+    if (batch_count == 0) begin
+      $display("twiddle: no batch table after the first of a stream was measured");
+      failed++;
+    end else begin
+      $display("twiddle: %0d later batch tables, %0d to %0d cycles from use to ready", batch_count,
+               batch_cycles_min, batch_cycles_max);
+    end
+    if (stray_factor_ready != 0) begin
+      $display("twiddle: %0d cycles of a factor table offered outside a stream",
+               stray_factor_ready);
+      failed++;
+    end
     $display("twiddle: %0d entries compared, %0d mismatches", compared, mismatches);
     $display("twiddle: %0d passed, %0d failed", passed, failed);
     if (failed != 0 || passed != count_mem[0] + 1) $error("twiddle: %0d cases failed", failed);

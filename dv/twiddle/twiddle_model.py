@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
 """Expected twiddle tables for the twiddle unit testbench.
 
-Writes the build requests and the tables that each one must leave in the
-twiddle buffers, as $readmemh files, into the output folder.
+Writes the build requests, the tables that each one must leave in the
+twiddle buffers and the batch tables of each factor stream, as $readmemh
+files, into the output folder.
 """
 
 import argparse
@@ -15,6 +16,12 @@ BLS_P = 0x73EDA753299D7D483339D80809A1D80553BDA402FFFE5BFEFFFFFFFF00000001
 GENERATORS = {BLS_P: 7, 0x3001: 11, 0x7F000001: 3, 0x7FFFFFF900000001: 3}
 
 SLOT_W = 256
+
+# when the testbench cancels a stream
+CANCEL_NONE = 0
+CANCEL_STAGES = 1
+CANCEL_BUILD = 2
+CANCEL_READY = 3
 
 
 def parse_args():
@@ -66,6 +73,18 @@ def stage_table(field, w, log_n, log_onchip):
     return table
 
 
+def batch_table(field, start, omega, log_onchip, batch, log_wrap):
+    """Entry {t, e} of a batch holds start * omega^((J0 + t) * rev(e)), J0 = 8 (b mod 2^wrap)."""
+    column_bits = log_onchip - 3
+    first = 8 * (batch % (1 << log_wrap))
+    table = []
+    for entry in range(1 << log_onchip):
+        t, e = entry >> column_bits, entry & ((1 << column_bits) - 1)
+        power = (first + t) * bit_reverse(e, column_bits)
+        table.append(field.mont(start * pow(omega, power, field.p) % field.p))
+    return table
+
+
 def factor_table(field, start, step, log_n, log_onchip, bitrev):
     """Entry i, or rev(i) with bitrev, holds the Montgomery form of start * step^i."""
     bits = min(log_n, log_onchip)
@@ -81,7 +100,8 @@ def make_cases(field, width, log_onchip, rng):
     max_log_n = min(24, two_adicity(p), 3 * log_onchip - 6)
     cases = []
 
-    def add(name, log_n, root_word, bad, factor=None, stage_buf=0):
+    def add(name, log_n, root_word, bad, factor=None, stage_buf=0, pre_squares=0, stream=None,
+            stage_root=None):
         case = {
             "name": name,
             "log_n": log_n,
@@ -94,14 +114,30 @@ def make_cases(field, width, log_onchip, rng):
             "start": 0,
             "step": 0,
             "slot": len(cases) % 4,
+            "pre_squares": pre_squares,
+            "stream_en": 0,
+            "stream_squares": 0,
+            "log_wrap": 0,
+            "log_batches": 0,
+            "cancel": CANCEL_NONE,
+            "event_batch": 0,
+            "late": 0,
         }
         if factor is not None:
             start, step, bitrev = factor
             case.update(factor_en=1, bitrev=bitrev, start=field.mont(start), step=field.mont(step))
             case["factor"] = factor_table(field, start, step, log_n, log_onchip, bitrev)
         if not bad:
-            w = field.root(log_n)
+            w = field.root(log_n) if stage_root is None else stage_root
             case["stage"] = stage_table(field, w, log_n, log_onchip)
+        if stream is not None:
+            case.update(stream_en=1, start=field.mont(stream["start"]), **stream["control"])
+            if not bad:
+                omega = pow(stream["root"], 1 << stream["control"]["stream_squares"], p)
+                case["batches"] = [
+                    batch_table(field, stream["start"], omega, log_onchip, b,
+                                stream["control"]["log_wrap"])
+                    for b in range(1 << stream["control"]["log_batches"])]
         cases.append(case)
 
     def good(log_n):
@@ -144,6 +180,89 @@ def make_cases(field, width, log_onchip, rng):
     add(f"log_n {log_onchip} after bad roots", log_onchip, good(log_onchip), False,
         (random_element(), random_element(), 1), 1)
 
+    # stage tables of a pass, from the job's root squared down
+    column_bits = log_onchip - 3
+    for n in (log_onchip + 1, max_log_n):
+        if n <= log_onchip or n > max_log_n:
+            continue
+        passes = 2 if n <= 2 * log_onchip - 3 else 3
+        row_bits = n - (passes - 1) * column_bits
+        add(f"row pass of a 2^{n} job, {n - row_bits} squares", row_bits, good(n), False,
+            stage_buf=1, pre_squares=n - row_bits)
+        add(f"column pass of a 2^{n} job, {n - column_bits} squares", column_bits, good(n),
+            False, pre_squares=n - column_bits)
+        add(f"row pass of a 2^{n} job, root of half the order", row_bits, good(n - 1), True,
+            pre_squares=n - row_bits)
+    if max_log_n >= 3:
+        add("log_n 1 with 2 squares", 1, good(3), False, pre_squares=2)
+        add("log_n 1 with 2 squares, root of order 4", 1, good(2), True, pre_squares=2)
+        if good(3) + p < 1 << width:
+            add("log_n 2 with 1 square, root not below the modulus", 2, good(3) + p, True,
+                pre_squares=1)
+        add("log_n 2 with 1 square, root equal to the modulus", 2, p, True, pre_squares=1)
+    if log_onchip + 1 <= max_log_n:
+        add(f"log_n {log_onchip} with 1 square", log_onchip, good(log_onchip + 1), False,
+            pre_squares=1)
+
+    # Factor streams of column passes. Long passes are cut to their first batches, which the
+    # unit treats as a whole stream.
+    def column_pass(n, axis, inverse, log_batches=None, cancel=CANCEL_NONE, event_batch=0,
+                    late=0, name=""):
+        passes = 2 if n <= 2 * log_onchip - 3 else 3
+        stride = n - axis * column_bits
+        full = n - log_onchip
+        control = {
+            "stream_squares": column_bits * (axis - 1),
+            "log_wrap": stride - 3,
+            "log_batches": full if log_batches is None else min(full, log_batches),
+            "cancel": cancel,
+            "event_batch": event_batch,
+            "late": late,
+        }
+        w = field.root(n)
+        if inverse:
+            w = pow(w, p - 2, p)
+        start = pow(1 << n, p - 2, p) if inverse and axis == 1 else 1
+        kind = "inverse" if inverse else "forward"
+        label = (f"stream, {kind} axis {axis} of a {passes}-pass 2^{n} job, "
+                 f"{1 << control['log_batches']} of {1 << full} batches{name}")
+        add(label, column_bits, field.mont(w), False, pre_squares=n - column_bits,
+            stream={"root": w, "start": start, "control": control}, stage_buf=axis % 2,
+            stage_root=pow(w, 1 << (n - column_bits), p))
+        return cases[-1]
+
+    two_pass = min(log_onchip + 2, 2 * log_onchip - 3, max_log_n)
+    three_pass = 2 * log_onchip - 2
+    if two_pass > log_onchip:
+        column_pass(two_pass, 1, False, late=1, name=", late use of batch 1")
+        column_pass(two_pass, 1, True)
+    if three_pass <= max_log_n:
+        column_pass(three_pass, 2, False, log_batches=3)
+        column_pass(three_pass, 1, True, log_batches=2)
+    if two_pass > log_onchip:
+        n = two_pass
+        column_pass(n, 1, False, log_batches=1, cancel=CANCEL_BUILD, event_batch=1,
+                    name=", cancelled while batch 1 is built")
+        add(f"log_n {log_onchip} after a cancelled stream", log_onchip, good(log_onchip), False)
+        column_pass(n, 1, True, log_batches=1, cancel=CANCEL_READY, event_batch=0,
+                    name=", cancelled while batch 0 is offered")
+        add("log_n 5 after a cancelled stream", min(5, log_onchip), good(min(5, log_onchip)),
+            False, stage_buf=1)
+        column_pass(n, 1, False, log_batches=1, cancel=CANCEL_BUILD, event_batch=0,
+                    name=", cancelled while batch 0 is built")
+        add("log_n 3 after a cancelled stream", 3, good(3), False)
+        column_pass(n, 1, False, log_batches=1, cancel=CANCEL_STAGES,
+                    name=", cancelled in the stage tables")
+        add(f"log_n {log_onchip} after a cancelled build", log_onchip, good(log_onchip), False,
+            (random_element(), random_element(), 0), 1)
+        case = column_pass(n, 1, False, name=", bad root")
+        case["root"] = good(column_bits + 1)
+        case["bad"] = True
+        case.pop("stage")
+        case.pop("batches")
+        add(f"log_n {log_onchip} after a stream with a bad root", log_onchip, good(log_onchip),
+            False, stage_buf=1)
+
     # transforms larger than the buffer square the root down first
     for n in range(log_onchip + 1, min(max_log_n, log_onchip + 2) + 1):
         add(f"log_n {n} above the buffer", n, good(n), False, (random_element(), 2, 1))
@@ -167,10 +286,21 @@ def main():
     entries = 1 << args.log_onchip
 
     # control word: slot, log_n, stage_buf, factor_en, factor_buf, bitrev, bad
+    # stream word: pre_squares, stream_en, stream_squares, log_wrap, log_batches, cancel,
+    # batch of the cancel or late use, late use
     control = []
+    stream = []
+    batch_base = []
+    batches = []
     stage = []
     factor = []
     for case in cases:
+        stream.append(case["pre_squares"] | case["stream_en"] << 5 | case["stream_squares"] << 6
+                      | case["log_wrap"] << 11 | case["log_batches"] << 16
+                      | case["cancel"] << 21 | case["event_batch"] << 23 | case["late"] << 26)
+        batch_base.append(len(batches) // entries)
+        for table in case.get("batches", []):
+            batches += table
         control.append(case["slot"] | case["log_n"] << 2 | case["stage_buf"] << 7
                        | case["factor_en"] << 8 | case["factor_buf"] << 9
                        | case["bitrev"] << 10 | int(case["bad"]) << 11)
@@ -185,6 +315,9 @@ def main():
     write_words(out / "step.hex", [c["step"] for c in cases], 64)
     write_words(out / "stage.hex", stage, 64)
     write_words(out / "factor.hex", factor, 64)
+    write_words(out / "stream.hex", stream, 8)
+    write_words(out / "batch_base.hex", batch_base, 8)
+    write_words(out / "batches.hex", batches or [0], 64)
     with open(out / "cases.txt", "w", encoding="ascii") as handle:
         for index, case in enumerate(cases):
             handle.write(f"{index} {case['name']}\n")

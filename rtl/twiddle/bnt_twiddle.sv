@@ -18,6 +18,10 @@ module bnt_twiddle
     output logic [JOB_ID_W-1:0] o_done_slot,
     output logic                o_done_bad_root,
 
+    output logic o_factor_ready,
+    input  logic i_factor_used,
+    input  logic i_cancel,
+
     input  logic [LANES-1:0]                 i_rd_valid,
     input  logic                             i_rd_buf,
     input  logic [LANES-1:0][LOG_ONCHIP-1:0] i_rd_addr,
@@ -43,6 +47,7 @@ module bnt_twiddle
     logic                  check;
     logic                  buf_sel;
     logic [LOG_ONCHIP-1:0] entry;
+    stream_tag_t           stream;
   } product_tag_t;
 
   localparam int unsigned TAG_W = $bits(product_tag_t);
@@ -71,8 +76,8 @@ module bnt_twiddle
   // schedule
   logic [ROUND_W-1:0] top_r;
   logic [ROUND_W-1:0] top_nxt;
-  logic [LOG_N_W-1:0] squares_r;
-  logic [LOG_N_W-1:0] squares_nxt;
+  logic [LOG_N_W:0] squares_r;
+  logic [LOG_N_W:0] squares_nxt;
   logic factor_phase_r;
   logic factor_phase_nxt;
   logic [ROUND_W-1:0] rounds_r;
@@ -144,11 +149,28 @@ module bnt_twiddle
   logic [FIELD_W-1:0] power_r;
   logic [FIELD_W-1:0] next_power_r;
 
+  // factor stream
+  logic stream_start;
+  logic stream_busy;
+  logic stream_ready;
+  logic stream_issue;
+  logic stream_issue_table;
+  logic [ENTRY_W-1:0] stream_issue_src;
+  logic stream_issue_write;
+  logic [ENTRY_W-1:0] stream_issue_entry;
+  stream_tag_t stream_issue_tag;
+  logic [FIELD_W-1:0] stream_operand_a;
+  logic [FIELD_W-1:0] stream_operand_b;
+  logic iss_stream_r;
+  logic p1_stream_r;
+  logic p2_stream_r;
+
   assign accept = i_req_valid && o_req_ready;
   assign issue_ready = since_issue_r == GAP_W'(TW_DEP_GAP);
   assign round_ready = since_round_r == GAP_W'(TW_DEP_GAP);
   assign top_bit = ENTRY_W'(1'b1) << top_r;
   assign range_bad = above_r || hi_gt_r || (hi_eq_r && lo_ge_r);
+  assign stream_start = state_r == TW_DONE && req_r.stream_en && !bad_r && !i_cancel;
 
   // table entry of a ladder index
   always_comb begin
@@ -189,7 +211,8 @@ module bnt_twiddle
         capture: 1'b0,
         check: 1'b0,
         buf_sel: req_r.stage_buf,
-        entry: ladder_dst
+        entry: ladder_dst,
+        stream: '0
     };
     if (factor_phase_r) issue_tag.buf_sel = req_r.factor_buf;
 
@@ -205,16 +228,16 @@ module bnt_twiddle
         load_root = 1'b1;
         if (req_r.log_n > LOG_N_W'(LOG_ONCHIP)) begin
           top_nxt = ROUND_W'(LOG_ONCHIP - 1);
-          squares_nxt = req_r.log_n - LOG_N_W'(LOG_ONCHIP);
+          squares_nxt = {1'b0, req_r.pre_squares} + req_r.log_n - LOG_N_W'(LOG_ONCHIP);
         end else begin
           top_nxt = ROUND_W'(req_r.log_n - 1'b1);
-          squares_nxt = '0;
+          squares_nxt = {1'b0, req_r.pre_squares};
         end
         state_nxt = TW_DECIDE;
       end
 
       // A root out of range or an unusable root of a two-point transform ends here, before
-      // any product.
+      // any product. With squares first, the last square of a two-point transform is checked.
       TW_DECIDE: begin
         factor_phase_nxt = 1'b0;
         rounds_nxt = top_r;
@@ -223,7 +246,8 @@ module bnt_twiddle
         k_nxt = '0;
         init_pending_nxt = 1'b1;
         round_open_nxt = 1'b0;
-        if (range_bad || (req_r.log_n <= LOG_N_W'(1'b1) && !is_minus_one_r)) begin
+        if (range_bad || (req_r.log_n <= LOG_N_W'(1'b1) && squares_r == '0 && !is_minus_one_r))
+        begin
           bad_nxt   = 1'b1;
           state_nxt = TW_DONE;
         end else if (squares_r != '0) begin
@@ -242,8 +266,9 @@ module bnt_twiddle
           issue_opb = OPB_POWER;
           issue_tag.write = 1'b0;
           issue_tag.capture = 1'b1;
+          issue_tag.check = req_r.log_n == LOG_N_W'(1'b1) && squares_r == (LOG_N_W + 1)'(1'b1);
           squares_nxt = squares_r - 1'b1;
-          if (squares_r == LOG_N_W'(1'b1)) state_nxt = TW_LADDER;
+          if (squares_r == (LOG_N_W + 1)'(1'b1)) state_nxt = TW_LADDER;
         end
       end
 
@@ -336,13 +361,41 @@ module bnt_twiddle
       end
 
       TW_DONE: begin
-        state_nxt = TW_IDLE;
+        if (stream_start) state_nxt = TW_STREAM;
+        else state_nxt = TW_IDLE;
+      end
+
+      TW_STREAM: begin
+        issue = stream_issue;
+        if (stream_issue_table) issue_opa = OPA_TABLE;
+        else issue_opa = OPA_ONE;
+        issue_opb = OPB_ONE;
+        issue_src = stream_issue_src;
+        issue_tag = '{
+            write: stream_issue_write,
+            capture: 1'b0,
+            check: 1'b0,
+            buf_sel: req_r.factor_buf,
+            entry: stream_issue_entry,
+            stream: stream_issue_tag
+        };
+        if (!stream_busy) state_nxt = TW_IDLE;
+      end
+
+      TW_CANCEL: begin
+        if (issue_ready) state_nxt = TW_IDLE;
       end
 
       default: begin
         state_nxt = TW_IDLE;
       end
     endcase
+
+    // Products already issued still land after a cancel, so the unit waits for them before
+    // it takes the next request.
+    if (i_cancel && state_r != TW_IDLE) begin
+      state_nxt = state_r == TW_DONE ? TW_IDLE : TW_CANCEL;
+    end
 
     // factor ladder set-up
     if (load_step) begin
@@ -421,6 +474,9 @@ module bnt_twiddle
     iss_round_start_r <= round_start;
     iss_src_r <= issue_src;
     iss_tag_r <= issue_tag;
+    iss_stream_r <= state_r == TW_STREAM;
+    p1_stream_r <= iss_stream_r;
+    p2_stream_r <= p1_stream_r;
     p1_opa_r <= iss_opa_r;
     p1_opb_r <= iss_opb_r;
     p1_round_start_r <= iss_round_start_r;
@@ -442,10 +498,41 @@ module bnt_twiddle
   end
 
   always_ff @(posedge i_clk) begin
-    mul_a_r   <= operand_a;
-    mul_b_r   <= operand_b;
+    mul_a_r   <= p2_stream_r ? stream_operand_a : operand_a;
+    mul_b_r   <= p2_stream_r ? stream_operand_b : operand_b;
     mul_tag_r <= p2_tag_r;
   end
+
+  bnt_twiddle_stream #(
+      .LOG_ONCHIP(LOG_ONCHIP),
+      .FIELD_W   (FIELD_W),
+      .MODULUS   (MODULUS)
+  ) u_stream (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_start        (stream_start),
+      .i_root         (req_r.root[FIELD_W-1:0]),
+      .i_factor_start (req_r.factor_start[FIELD_W-1:0]),
+      .i_squares      (req_r.stream_squares),
+      .i_log_wrap     (req_r.stream_log_wrap),
+      .i_log_batches  (req_r.stream_log_batches),
+      .i_cancel       (i_cancel),
+      .i_factor_used  (i_factor_used),
+      .o_factor_ready (stream_ready),
+      .o_busy         (stream_busy),
+      .o_issue        (stream_issue),
+      .o_issue_table  (stream_issue_table),
+      .o_issue_src    (stream_issue_src),
+      .o_issue_write  (stream_issue_write),
+      .o_issue_entry  (stream_issue_entry),
+      .o_issue_tag    (stream_issue_tag),
+      .i_table_data   (table_data),
+      .o_operand_a    (stream_operand_a),
+      .o_operand_b    (stream_operand_b),
+      .i_product_valid(product_valid),
+      .i_product      (product),
+      .i_product_tag  (product_tag.stream)
+  );
 
   bnt_mont_mul #(
       .FIELD_W(FIELD_W),
@@ -492,6 +579,7 @@ module bnt_twiddle
   assign o_done_valid = state_r == TW_DONE;
   assign o_done_slot = req_r.slot;
   assign o_done_bad_root = bad_r;
+  assign o_factor_ready = stream_ready;
 
 `ifndef SYNTHESIS
   logic outstanding_r;
@@ -503,7 +591,7 @@ module bnt_twiddle
       pending_r <= '0;
     end else begin
       if (accept) outstanding_r <= 1'b1;
-      else if (o_done_valid) outstanding_r <= 1'b0;
+      else if (o_done_valid || (i_cancel && state_r != TW_IDLE)) outstanding_r <= 1'b0;
       if (issue && issue_tag.write) pending_r[issue_tag.buf_sel][issue_tag.entry] <= 1'b1;
       if (product_valid && product_tag.write) begin
         pending_r[product_tag.buf_sel][product_tag.entry] <= 1'b0;
@@ -531,6 +619,25 @@ module bnt_twiddle
   a_log_n :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> i_req.log_n != '0)
   else $error("build request with log_n 0");
+
+  a_stream_buffer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      accept && i_req.stream_en |-> i_req.factor_buf != i_req.stage_buf && !i_req.factor_en)
+  else $error("factor stream into the stage buffer or over a factor table");
+
+  a_factor_ready_in_stream :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stream_ready |-> state_r == TW_STREAM)
+  else $error("factor table offered outside a stream");
+
+  a_factor_table_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_factor_ready |-> pending_r[req_r.factor_buf] == '0)
+  else $error("factor table offered with entries still to be written");
+
+  a_stream_after_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == TW_STREAM |-> !bad_r && req_r.stream_en)
+  else $error("stream open after a bad root");
 
   a_factor_buffer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
