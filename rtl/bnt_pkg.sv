@@ -11,8 +11,8 @@ package bnt_pkg;
   localparam int unsigned LOG_N_W = 5;
 
   // pipeline latencies, identical at every field width
-  localparam int unsigned MUL_LATENCY = 23;
-  localparam int unsigned LANE_LATENCY = MUL_LATENCY + 6;
+  localparam int unsigned MUL_LATENCY = 27;
+  localparam int unsigned LANE_LATENCY = MUL_LATENCY + 15;
   localparam int unsigned SPAD_RD_LATENCY = 2;
   localparam int unsigned TW_RD_LATENCY = 2;
 
@@ -312,6 +312,9 @@ package bnt_pkg;
 
   localparam int unsigned MUL_TREE_LEVELS_PER_STAGE = 4;
   localparam int unsigned MUL_ADD_W = 136;
+  // Synthesis builds adds that nearly fit a stage as ripple chains, so the karatsuba half
+  // sums and the leaf products are cut into chunks of at most this many bits.
+  localparam int unsigned MUL_LEAF_ADD_W = 48;
   localparam int unsigned MUL_SPLIT_LEVELS = 3;
   localparam int unsigned MUL_LEAVES = 27;
   localparam int unsigned MUL_TERMS = 8;
@@ -340,8 +343,9 @@ package bnt_pkg;
     return (mul_tree_levels(rows) + MUL_TREE_LEVELS_PER_STAGE - 1) / MUL_TREE_LEVELS_PER_STAGE;
   endfunction
 
-  function automatic int unsigned mul_add_stages(input int unsigned width);
-    return (width + MUL_ADD_W - 1) / MUL_ADD_W;
+  function automatic int unsigned mul_add_stages(input int unsigned width,
+                                                 input int unsigned chunk = MUL_ADD_W);
+    return (width + chunk - 1) / chunk;
   endfunction
 
   function automatic int unsigned mul_leaf_w(input int unsigned width);
@@ -477,12 +481,19 @@ package bnt_pkg;
     return k & ~(~512'd0 << (width + round + 1));
   endfunction
 
+  // the half sum of split level l is width / 2^(l+1) + l bits wide
   function automatic int unsigned mul_product_latency(input int unsigned width);
+    int unsigned split;
     int unsigned leaf;
     int unsigned merge;
-    leaf  = mul_tree_stages(mul_leaf_w(width)) + mul_add_stages(2 * mul_leaf_w(width));
+    split = 0;
+    for (int level = 0; level < MUL_SPLIT_LEVELS; level++) begin
+      split += mul_add_stages((width >> (level + 1)) + level, MUL_LEAF_ADD_W);
+    end
+    leaf = mul_tree_stages(mul_leaf_w(width)) +
+        mul_add_stages(2 * mul_leaf_w(width), MUL_LEAF_ADD_W);
     merge = mul_tree_stages(MUL_PRODUCT_ROWS + 1) + mul_add_stages(width);
-    return MUL_SPLIT_LEVELS + leaf + merge;
+    return split + leaf + merge;
   endfunction
 
   function automatic int unsigned mul_low_latency(input int unsigned width, input logic [255:0] p);

@@ -19,19 +19,43 @@ module bnt_lane
     output logic       [  TAG_W-1:0] o_tag
 );
 
-  localparam int unsigned ADD_LATENCY = 3;
+  localparam int unsigned INPUT_LATENCY = 1;
+  localparam int unsigned ADD_STAGES = 6;
+  localparam int unsigned ADD_LATENCY = ADD_STAGES + 1;
   localparam int unsigned MODE_W = $bits(lane_mode_e);
   localparam int unsigned PRE_W = MODE_W + 3 * FIELD_W + TAG_W;
   localparam int unsigned MUL_TAG_W = MODE_W + FIELD_W + TAG_W;
   localparam int unsigned POST_W = MODE_W + 2 * FIELD_W + TAG_W;
   localparam logic [FIELD_W-1:0] P = MODULUS[FIELD_W-1:0];
 
-  if (ADD_LATENCY * 2 + MUL_LATENCY != LANE_LATENCY) begin : g_latency_check
+  if (INPUT_LATENCY + ADD_LATENCY * 2 + MUL_LATENCY != LANE_LATENCY) begin : g_latency_check
     $error(
         "bnt_lane needs %0d cycles, LANE_LATENCY is %0d",
-        ADD_LATENCY * 2 + MUL_LATENCY,
+        INPUT_LATENCY + ADD_LATENCY * 2 + MUL_LATENCY,
         LANE_LATENCY
     );
+  end
+
+  // Inputs are registered first, because the operands arrive straight from the
+  // scratchpad read ports late in the cycle.
+  logic valid_r;
+  lane_mode_e mode_r;
+  logic [FIELD_W-1:0] a_r;
+  logic [FIELD_W-1:0] b_r;
+  logic [FIELD_W-1:0] w_r;
+  logic [TAG_W-1:0] tag_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) valid_r <= 1'b0;
+    else valid_r <= i_valid;
+  end
+
+  always_ff @(posedge i_clk) begin
+    mode_r <= i_mode;
+    a_r <= i_a;
+    b_r <= i_b;
+    w_r <= i_w;
+    tag_r <= i_tag;
   end
 
   // valid pipe
@@ -44,7 +68,7 @@ module bnt_lane
       pre_valid_r  <= '0;
       post_valid_r <= '0;
     end else begin
-      pre_valid_r  <= {pre_valid_r[ADD_LATENCY-2:0], i_valid};
+      pre_valid_r  <= {pre_valid_r[ADD_LATENCY-2:0], valid_r};
       post_valid_r <= {post_valid_r[ADD_LATENCY-2:0], mul_valid};
     end
   end
@@ -55,11 +79,12 @@ module bnt_lane
 
   bnt_lane_addsub #(
       .FIELD_W(FIELD_W),
-      .MODULUS(MODULUS)
+      .MODULUS(MODULUS),
+      .STAGES (ADD_STAGES)
   ) u_pre_addsub (
       .i_clk (i_clk),
-      .i_x   (i_a),
-      .i_y   (i_b),
+      .i_x   (a_r),
+      .i_y   (b_r),
       .o_sum (pre_sum),
       .o_diff(pre_diff)
   );
@@ -72,7 +97,7 @@ module bnt_lane
   logic [FIELD_W-1:0] pre_w;
   logic [TAG_W-1:0] pre_tag;
 
-  assign pre_delay_in = {i_mode, i_a, i_b, i_w, i_tag};
+  assign pre_delay_in = {mode_r, a_r, b_r, w_r, tag_r};
   assign {pre_mode, pre_a, pre_b, pre_w, pre_tag} = pre_delay_out;
 
   bnt_lane_delay #(
@@ -142,7 +167,8 @@ module bnt_lane
 
   bnt_lane_addsub #(
       .FIELD_W(FIELD_W),
-      .MODULUS(MODULUS)
+      .MODULUS(MODULUS),
+      .STAGES (ADD_STAGES)
   ) u_post_addsub (
       .i_clk (i_clk),
       .i_x   (mul_carry_out),

@@ -30,7 +30,8 @@ module bnt_mul_leaf
 
   // the product fits in 2 * OP_W bits, so the top carry is always clear
   bnt_mul_adder #(
-      .WIDTH(2 * OP_W)
+      .WIDTH (2 * OP_W),
+      .STAGES(mul_add_stages(2 * OP_W, MUL_LEAF_ADD_W))
   ) u_adder (
       .i_clk  (i_clk),
       .i_a    (sum),

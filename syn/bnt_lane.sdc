@@ -1,0 +1,21 @@
+set clock_period 3125
+set input_max 940
+set input_min 60
+set output_max 940
+set output_min 20
+
+create_clock -name i_clk -period $clock_period [get_ports i_clk]
+set_clock_uncertainty 60 [get_clocks i_clk]
+
+set data_inputs [delete_from_list [all_inputs] [get_ports i_clk]]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 2.0 [all_outputs]
+
+# operands, twiddle, mode, tag and valid from the address generator, which passes
+# scratchpad read data straight through
+set_input_delay -max $input_max -clock i_clk $data_inputs
+set_input_delay -min $input_min -clock i_clk $data_inputs
+
+# results, tag and valid into the address generator's write registers
+set_output_delay -max $output_max -clock i_clk [all_outputs]
+set_output_delay -min $output_min -clock i_clk [all_outputs]
