@@ -5,7 +5,7 @@ full
 [options]
 mode bmc
 reduce: depth 8
-full: depth 26
+full: depth 30
 
 [engines]
 smtbmc bitwuzla
