@@ -111,9 +111,9 @@ module bnt_csr
   logic [           1:0] qerr_resp_r;
   logic [RING_IDX_W-1:0] qerr_index_r;
   logic [AXI_ADDR_W-1:0] qerr_addr_r;
-  logic [    PERF_W-1:0] perf_cycles_r;
-  logic [    PERF_W-1:0] perf_lane_ops_r;
-  logic [    PERF_W-1:0] perf_scale_ops_r;
+  logic [    PERF_W-1:0] perf_cycles;
+  logic [    PERF_W-1:0] perf_lane_ops;
+  logic [    PERF_W-1:0] perf_scale_ops;
   logic [          31:0] perf_jobs_r;
   logic                  abort_r;
   logic                  ring_reset_r;
@@ -155,12 +155,12 @@ module bnt_csr
       REG_QERR_INFO: read_data = {qerr_index_r, 13'd0, qerr_resp_r, qerr_channel_r};
       REG_QERR_ADDR_LO: read_data = qerr_addr_r[31:0];
       REG_QERR_ADDR_HI: read_data = qerr_addr_r[63:32];
-      REG_PERF_CYCLES_LO: read_data = perf_cycles_r[31:0];
-      REG_PERF_CYCLES_HI: read_data = perf_cycles_r[63:32];
-      REG_PERF_LANE_OPS_LO: read_data = perf_lane_ops_r[31:0];
-      REG_PERF_LANE_OPS_HI: read_data = perf_lane_ops_r[63:32];
-      REG_PERF_SCALE_OPS_LO: read_data = perf_scale_ops_r[31:0];
-      REG_PERF_SCALE_OPS_HI: read_data = perf_scale_ops_r[63:32];
+      REG_PERF_CYCLES_LO: read_data = perf_cycles[31:0];
+      REG_PERF_CYCLES_HI: read_data = perf_cycles[63:32];
+      REG_PERF_LANE_OPS_LO: read_data = perf_lane_ops[31:0];
+      REG_PERF_LANE_OPS_HI: read_data = perf_lane_ops[63:32];
+      REG_PERF_SCALE_OPS_LO: read_data = perf_scale_ops[31:0];
+      REG_PERF_SCALE_OPS_HI: read_data = perf_scale_ops[63:32];
       REG_PERF_JOBS: read_data = perf_jobs_r;
       REG_PERF_CTRL: read_data = '0;
       default: mapped = 1'b0;
@@ -272,17 +272,41 @@ module bnt_csr
   // performance counters
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || perf_clear) begin
-      perf_cycles_r <= '0;
-      perf_lane_ops_r <= '0;
-      perf_scale_ops_r <= '0;
       perf_jobs_r <= '0;
     end else begin
-      perf_cycles_r <= perf_cycles_r + PERF_W'(i_busy);
-      perf_lane_ops_r <= perf_lane_ops_r + PERF_W'(i_lane_ops);
-      perf_scale_ops_r <= perf_scale_ops_r + PERF_W'(i_scale_ops);
       perf_jobs_r <= perf_jobs_r + 32'(i_complete_valid);
     end
   end
+
+  bnt_perf_counter #(
+      .INC_W(1)
+  ) u_perf_cycles (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(perf_clear),
+      .i_inc(i_busy),
+      .o_value(perf_cycles)
+  );
+
+  bnt_perf_counter #(
+      .INC_W(3)
+  ) u_perf_lane_ops (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(perf_clear),
+      .i_inc(i_lane_ops),
+      .o_value(perf_lane_ops)
+  );
+
+  bnt_perf_counter #(
+      .INC_W(3)
+  ) u_perf_scale_ops (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(perf_clear),
+      .i_inc(i_scale_ops),
+      .o_value(perf_scale_ops)
+  );
 
   assign o_enable = enable_r;
   assign o_abort = abort_r;
