@@ -162,6 +162,21 @@ module bnt_cmd_queue
     return (index + 1'b1 == size) ? '0 : index + 1'b1;
   endfunction
 
+  // The ring base only changes while the queue is disabled, so its upper part plus one is kept
+  // in a register and a descriptor address needs only a short add and a select.
+  localparam int unsigned RING_LOW_W = RING_IDX_W + DESC_SHIFT;
+
+  logic [AXI_ADDR_W-1:RING_LOW_W] ring_base_inc_r;
+
+  always_ff @(posedge i_clk) ring_base_inc_r <= i_ring_base[AXI_ADDR_W-1:RING_LOW_W] + 1'b1;
+
+  function automatic logic [AXI_ADDR_W-1:0] ring_addr(input logic [RING_IDX_W-1:0] index);
+    logic [RING_LOW_W:0] low;
+    low = {1'b0, i_ring_base[RING_LOW_W-1:0]} + ((RING_LOW_W + 1)'(index) << DESC_SHIFT);
+    return {low[RING_LOW_W] ? ring_base_inc_r : i_ring_base[AXI_ADDR_W-1:RING_LOW_W],
+            low[RING_LOW_W-1:0]};
+  endfunction
+
   assign raw_desc = {i_desc_data, beat0_r};
   assign fetch_index_next = ring_next(fetch_index_r, i_ring_size);
   assign tail_next = ring_next(tail_r, i_ring_size);
@@ -212,7 +227,7 @@ module bnt_cmd_queue
     if (hold_r == HOLD_EMPTY && fetch_go) begin
       hold_seq_r   <= fetch_seq_r;
       hold_index_r <= fetch_index_r;
-      hold_addr_r  <= i_ring_base + (AXI_ADDR_W'(fetch_index_r) << DESC_SHIFT);
+      hold_addr_r  <= ring_addr(fetch_index_r);
     end
     if (i_desc_valid && !i_desc_last) beat0_r <= i_desc_data;
     if (i_desc_valid && i_desc_last) begin
@@ -312,7 +327,7 @@ module bnt_cmd_queue
 
   always_ff @(posedge i_clk) begin
     if (swr_start) begin
-      swr_addr_r <= i_ring_base + (AXI_ADDR_W'(tail_r) << DESC_SHIFT);
+      swr_addr_r <= ring_addr(tail_r);
       swr_data_r <= {tail_result.err_addr, status_word(tail_result)};
     end
   end
