@@ -35,23 +35,25 @@ module bnt_ram_1r1w #(
     logic [COLUMNS*MACRO_WIDTH-1:0] wdata_wide;
     logic [ROW_W-1:0] write_row;
     logic [ROW_W-1:0] read_row;
-    logic [ROW_W-1:0] read_row_r;
 
     assign wdata_wide = (COLUMNS * MACRO_WIDTH)'(i_wdata);
 
     if (ROWS > 1) begin : g_rows
+      logic [ROW_W-1:0] read_row_r;
+
       assign write_row = i_waddr[ADDR_W-1:MACRO_ADDR_W];
       assign read_row  = i_raddr[ADDR_W-1:MACRO_ADDR_W];
+
+      always_ff @(posedge i_clk) begin
+        if (i_re) read_row_r <= read_row;
+      end
+
+      assign o_rdata = row_rdata[read_row_r][WIDTH-1:0];
     end else begin : g_one_row
       assign write_row = '0;
       assign read_row  = '0;
+      assign o_rdata   = row_rdata[0][WIDTH-1:0];
     end
-
-    always_ff @(posedge i_clk) begin
-      if (i_re) read_row_r <= read_row;
-    end
-
-    assign o_rdata = row_rdata[read_row_r][WIDTH-1:0];
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       logic row_we;
