@@ -3,7 +3,9 @@ bnt_pkg.sv
 -F datapath.f
 -F dma.f
 -F twiddle.f
+csr/bnt_perf_counter.sv
 csr/bnt_csr.sv
 cmdq/bnt_cmd_queue.sv
+seq/bnt_seq_fourstep.sv
 seq/bnt_seq.sv
 bnt_top.sv

@@ -50,6 +50,7 @@ module bnt_seq_formal
   logic tw_req_valid;
   tw_req_t tw_req;
   logic tw_done_valid;
+  logic tw_cancel;
   logic ld_valid;
   dma_req_t ld;
   logic ld_done_valid;
@@ -202,6 +203,7 @@ module bnt_seq_formal
       .i_tw_done_valid   (tw_done_valid),
       .i_tw_done_slot    (i_tw_slot),
       .i_tw_done_bad_root(i_tw_bad_root),
+      .o_tw_cancel       (tw_cancel),
       .o_ld_valid        (ld_valid),
       .o_ld              (ld),
       .i_ld_ready        (i_ld_ready),

@@ -22,9 +22,10 @@ module bnt_seq
     output tw_req_t o_tw_req,
     input  logic    i_tw_req_ready,
 
-    input logic                i_tw_done_valid,
-    input logic [JOB_ID_W-1:0] i_tw_done_slot,
-    input logic                i_tw_done_bad_root,
+    input  logic                i_tw_done_valid,
+    input  logic [JOB_ID_W-1:0] i_tw_done_slot,
+    input  logic                i_tw_done_bad_root,
+    output logic                o_tw_cancel,
 
     output logic      o_ld_valid,
     output dma_req_t  o_ld,
@@ -127,6 +128,26 @@ module bnt_seq
   job_status_t                               result_out_r;
 
   logic                                      accept;
+  logic                                      fs_job;
+  logic                                      fs_start;
+  logic                                      fs_active_r;
+  logic        [ JOB_ID_W-1:0]               fs_slot_r;
+  logic                                      fs_result_valid;
+  job_status_t                               fs_result;
+  logic                                      fs_tw_req_valid;
+  tw_req_t                                   fs_tw_req;
+  logic                                      fs_ld_valid;
+  dma_req_t                                  fs_ld;
+  logic                                      fs_cmp_valid;
+  cmp_req_t                                  fs_cmp;
+  logic                                      fs_st_valid;
+  dma_req_t                                  fs_st;
+  logic                                      idle;
+  logic                                      tw_done_valid;
+  logic                                      ld_done_valid;
+  logic                                      cmp_done;
+  logic                                      st_read_done;
+  logic                                      st_done_valid;
   logic                                      claim_go;
   logic                                      claim_coset_job;
   logic                                      claim_pointwise;
@@ -158,10 +179,23 @@ module bnt_seq
   slot_mask_t                                ld_pending;
   slot_mask_t                                st_pending;
 
-  // job acceptance
-  always_comb
-    o_job_ready = !slot_queued(i_job.slot) && !claim_valid_r && !abort_r && !active_r[i_job.slot];
-  assign accept = i_job_valid && o_job_ready;
+  // job acceptance, a four-step job only into an empty sequencer
+  assign fs_job = i_job.desc.log_n > LOG_N_W'(LOG_ONCHIP);
+  assign idle = active_r == '0 && !cmp_busy_r && tw_busy_r == '0 && sp_busy_r == '0 &&
+      read_count_r == '0;
+  always_comb begin
+    o_job_ready = !slot_queued(i_job.slot) && !claim_valid_r && !abort_r && !active_r[i_job.slot] &&
+        !fs_active_r && (!fs_job || idle);
+  end
+  assign accept = i_job_valid && o_job_ready && !fs_job;
+  assign fs_start = i_job_valid && o_job_ready && fs_job;
+
+  // done events belong to the four-step job while it runs
+  assign tw_done_valid = i_tw_done_valid && !fs_active_r;
+  assign ld_done_valid = i_ld_done_valid && !fs_active_r;
+  assign cmp_done = i_cmp_done && !fs_active_r;
+  assign st_read_done = i_st_read_done && !fs_active_r;
+  assign st_done_valid = i_st_done_valid && !fs_active_r;
 
   // twiddle buffer claims, strictly in job order and all at once
   assign claim_pointwise = claim_opcode_r == OP_POINTWISE;
@@ -274,23 +308,23 @@ module bnt_seq
         claimed_r[claim_slot_r] <= 1'b1;
         if (claim_pointwise) tw_done_r[claim_slot_r] <= 1'b1;
       end
-      if (i_tw_done_valid) begin
+      if (tw_done_valid) begin
         tw_done_r[i_tw_done_slot]  <= 1'b1;
         bad_root_r[i_tw_done_slot] <= i_tw_done_bad_root;
       end
       if (ld_fire && !ld_second_r) ld_issued_r[ld_req_r.slot] <= 1'b1;
       for (int unsigned slot = 0; slot < JOB_SLOTS; slot++) begin
         ld_left_r[slot] <= ld_left_r[slot] + 2'(ld_fire && ld_req_r.slot == JOB_ID_W'(slot)) -
-            2'(i_ld_done_valid && i_ld_done.slot == JOB_ID_W'(slot));
+            2'(ld_done_valid && i_ld_done.slot == JOB_ID_W'(slot));
       end
       if (error_finish) begin
         failed_r[cmp_slot] <= 1'b1;
         finish_r[cmp_slot] <= 1'b1;
         writes_done_r[cmp_slot] <= 1'b1;
       end
-      if (i_cmp_done) cmp_done_r[cmp_slot_r] <= 1'b1;
+      if (cmp_done) cmp_done_r[cmp_slot_r] <= 1'b1;
       if (st_fire) st_issued_r[st_req_r.slot] <= 1'b1;
-      if (i_st_done_valid) begin
+      if (st_done_valid) begin
         finish_r[done_slot] <= 1'b1;
         writes_done_r[done_slot] <= 1'b1;
       end
@@ -317,9 +351,9 @@ module bnt_seq
       status_r[i_job.slot] <= '0;
       status_r[i_job.slot].code <= ST_DONE;
     end
-    if (i_ld_done_valid) status_r[i_ld_done.slot] <= merged_status;
+    if (ld_done_valid) status_r[i_ld_done.slot] <= merged_status;
     if (error_finish) result_r[cmp_slot] <= error_status;
-    if (i_st_done_valid) result_r[done_slot] <= i_st_done.status;
+    if (st_done_valid) result_r[done_slot] <= i_st_done.status;
     if (flush) begin
       for (int unsigned slot = 0; slot < JOB_SLOTS; slot++) begin
         if (active_r[slot] && !finish_r[slot]) begin
@@ -387,7 +421,7 @@ module bnt_seq
         else tw_busy_r[tw_first_free] <= 1'b1;
       end
       for (int unsigned buffer = 0; buffer < BUFS; buffer++) begin
-        if (tw_busy_r[buffer] && ((i_cmp_done && tw_owner_r[buffer] == cmp_slot_r) ||
+        if (tw_busy_r[buffer] && ((cmp_done && tw_owner_r[buffer] == cmp_slot_r) ||
                                   (error_finish && tw_owner_r[buffer] == cmp_slot))) begin
           tw_busy_r[buffer] <= 1'b0;
         end
@@ -421,6 +455,11 @@ module bnt_seq
       tw_req_r.factor_start <= claim_opcode_r == OP_FORWARD ? MONT_ONE : NINV[claim_log_n_r[SIZE_W-1:0]];
       tw_req_r.factor_step <= claim_gen_r;
       tw_req_r.factor_bitrev <= claim_opcode_r == OP_FORWARD && !claim_layout_r;
+      tw_req_r.pre_squares <= '0;
+      tw_req_r.stream_en <= 1'b0;
+      tw_req_r.stream_squares <= '0;
+      tw_req_r.stream_log_wrap <= '0;
+      tw_req_r.stream_log_batches <= '0;
     end
   end
 
@@ -457,11 +496,11 @@ module bnt_seq
       end
 
       if (st_fire) read_queue_r[read_head_r^read_count_r[0]] <= st_req_r.buf_sel;
-      if (i_st_read_done) begin
+      if (st_read_done) begin
         sp_busy_r[read_queue_r[read_head_r]] <= 1'b0;
         read_head_r <= !read_head_r;
       end
-      read_count_r <= read_count_r + 2'(st_fire) - 2'(i_st_read_done);
+      read_count_r <= read_count_r + 2'(st_fire) - 2'(st_read_done);
       if (error_finish) sp_busy_r[sp_buf_r[cmp_slot]] <= 1'b0;
       if (flush) sp_busy_r <= '0;
     end
@@ -475,6 +514,10 @@ module bnt_seq
       ld_req_r.buf_sel <= next_sp_r;
       ld_req_r.to_twiddle <= 1'b0;
       ld_req_r.bitrev <= job_r[ld_slot].opcode != OP_POINTWISE && !job_r[ld_slot].layout;
+      ld_req_r.tile <= 1'b0;
+      ld_req_r.log_rows <= '0;
+      ld_req_r.log_pitch <= '0;
+      ld_req_r.index_base <= '0;
     end else if (ld_fire && ld_second_r) begin
       ld_req_r.addr <= job_r[ld_req_r.slot].src2;
       ld_req_r.buf_sel <= factor_buf_r[ld_req_r.slot];
@@ -492,7 +535,7 @@ module bnt_seq
       if (cmp_go) cmp_valid_r <= 1'b1;
       else if (cmp_fire) cmp_valid_r <= 1'b0;
       if (cmp_go) cmp_busy_r <= 1'b1;
-      else if (i_cmp_done) cmp_busy_r <= 1'b0;
+      else if (cmp_done) cmp_busy_r <= 1'b0;
     end
   end
 
@@ -502,6 +545,7 @@ module bnt_seq
       cmp_req_r.slot <= cmp_slot;
       cmp_req_r.buf_sel <= sp_buf_r[cmp_slot];
       cmp_req_r.log_n <= job_r[cmp_slot].log_n;
+      cmp_req_r.log_m <= job_r[cmp_slot].log_n;
       cmp_req_r.dif <= job_r[cmp_slot].opcode == OP_FORWARD && job_r[cmp_slot].layout;
       cmp_req_r.pre_scale <= job_r[cmp_slot].opcode == OP_POINTWISE ||
           (job_r[cmp_slot].opcode == OP_FORWARD && job_r[cmp_slot].coset);
@@ -511,6 +555,7 @@ module bnt_seq
       cmp_req_r.scale_const <= NINV[job_r[cmp_slot].log_n[SIZE_W-1:0]];
       cmp_req_r.stage_buf <= stage_buf_r[cmp_slot];
       cmp_req_r.factor_buf <= factor_buf_r[cmp_slot];
+      cmp_req_r.factor_wait <= 1'b0;
     end
   end
 
@@ -532,6 +577,10 @@ module bnt_seq
       st_req_r.buf_sel <= sp_buf_r[st_slot];
       st_req_r.to_twiddle <= 1'b0;
       st_req_r.bitrev <= 1'b0;
+      st_req_r.tile <= 1'b0;
+      st_req_r.log_rows <= '0;
+      st_req_r.log_pitch <= '0;
+      st_req_r.index_base <= '0;
     end
   end
 
@@ -553,7 +602,7 @@ module bnt_seq
     if (!i_rst_n) begin
       result_valid_r <= 1'b0;
     end else begin
-      result_valid_r <= report;
+      result_valid_r <= report || fs_result_valid;
     end
   end
 
@@ -561,20 +610,74 @@ module bnt_seq
     if (report) begin
       result_slot_r <= report_slot;
       result_out_r  <= result_r[report_slot];
+    end else if (fs_result_valid) begin
+      result_slot_r <= fs_slot_r;
+      result_out_r  <= fs_result;
     end
   end
+
+  // four-step jobs
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) fs_active_r <= 1'b0;
+    else if (fs_start) fs_active_r <= 1'b1;
+    else if (fs_result_valid) fs_active_r <= 1'b0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fs_start) fs_slot_r <= i_job.slot;
+  end
+
+  bnt_seq_fourstep #(
+      .LOG_ONCHIP(LOG_ONCHIP),
+      .FIELD_W   (FIELD_W),
+      .MODULUS   (MODULUS)
+  ) u_fourstep (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_start           (fs_start),
+      .i_slot            (i_job.slot),
+      .i_forward         (i_job.desc.opcode == OP_FORWARD),
+      .i_log_n           (i_job.desc.log_n),
+      .i_src             (i_job.desc.src),
+      .i_dst             (i_job.desc.dst),
+      .i_root            (i_job.desc.root),
+      .i_abort           (i_abort),
+      .o_result_valid    (fs_result_valid),
+      .o_result          (fs_result),
+      .o_tw_req_valid    (fs_tw_req_valid),
+      .o_tw_req          (fs_tw_req),
+      .i_tw_req_ready    (i_tw_req_ready),
+      .i_tw_done_valid   (i_tw_done_valid && fs_active_r),
+      .i_tw_done_bad_root(i_tw_done_bad_root),
+      .o_tw_cancel       (o_tw_cancel),
+      .o_ld_valid        (fs_ld_valid),
+      .o_ld              (fs_ld),
+      .i_ld_ready        (i_ld_ready),
+      .i_ld_done_valid   (i_ld_done_valid && fs_active_r),
+      .i_ld_done         (i_ld_done),
+      .o_cmp_valid       (fs_cmp_valid),
+      .o_cmp             (fs_cmp),
+      .i_cmp_ready       (i_cmp_ready),
+      .i_cmp_done        (i_cmp_done && fs_active_r),
+      .o_st_valid        (fs_st_valid),
+      .o_st              (fs_st),
+      .i_st_ready        (i_st_ready),
+      .i_st_read_done    (i_st_read_done && fs_active_r),
+      .i_st_done_valid   (i_st_done_valid && fs_active_r),
+      .i_st_done         (i_st_done)
+  );
 
   assign o_result_valid = result_valid_r;
   assign o_result_slot = result_slot_r;
   assign o_result = result_out_r;
-  assign o_tw_req_valid = tw_req_valid_r;
-  assign o_tw_req = tw_req_r;
-  assign o_ld_valid = ld_valid_r;
-  assign o_ld = ld_req_r;
-  assign o_cmp_valid = cmp_valid_r;
-  assign o_cmp = cmp_req_r;
-  assign o_st_valid = st_valid_r;
-  assign o_st = st_req_r;
+  assign o_tw_req_valid = tw_req_valid_r || fs_tw_req_valid;
+  assign o_tw_req = fs_active_r ? fs_tw_req : tw_req_r;
+  assign o_ld_valid = ld_valid_r || fs_ld_valid;
+  assign o_ld = fs_active_r ? fs_ld : ld_req_r;
+  assign o_cmp_valid = cmp_valid_r || fs_cmp_valid;
+  assign o_cmp = fs_active_r ? fs_cmp : cmp_req_r;
+  assign o_st_valid = st_valid_r || fs_st_valid;
+  assign o_st = fs_active_r ? fs_st : st_req_r;
 
   // A failed job is reported and frees its slot before the store pointer has skipped it, so a
   // slot still in the store window is not handed out again.
@@ -599,6 +702,19 @@ module bnt_seq
   a_resident_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       accept |-> i_job.desc.log_n <= LOG_N_W'(LOG_ONCHIP));
+
+  a_fourstep_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fs_active_r |-> active_r == '0 && !claim_valid_r && !tw_req_valid_r && !ld_valid_r &&
+      !cmp_valid_r && !cmp_busy_r && !st_valid_r && read_count_r == '0);
+
+  a_fourstep_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !fs_active_r |-> !fs_tw_req_valid && !fs_ld_valid && !fs_cmp_valid && !fs_st_valid &&
+      !o_tw_cancel && !fs_result_valid);
+
+  a_one_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(report && fs_result_valid));
 
   a_slot_free_on_accept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> !active_r[i_job.slot]);
@@ -629,23 +745,23 @@ module bnt_seq
 
   a_tw_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_tw_done_valid |-> active_r[i_tw_done_slot] && claimed_r[i_tw_done_slot] &&
+      tw_done_valid |-> active_r[i_tw_done_slot] && claimed_r[i_tw_done_slot] &&
       !tw_done_r[i_tw_done_slot]);
 
   a_ld_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_ld_done_valid |-> ld_left_r[i_ld_done.slot] != 0 ||
+      ld_done_valid |-> ld_left_r[i_ld_done.slot] != 0 ||
       (ld_fire && ld_req_r.slot == i_ld_done.slot));
 
   a_cmp_done_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmp_done |-> cmp_busy_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmp_done |-> cmp_busy_r);
 
   a_read_done_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_st_read_done |-> read_count_r != 0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) st_read_done |-> read_count_r != 0);
 
   a_st_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_st_done_valid |-> st_issued_r[i_st_done.slot] && !writes_done_r[i_st_done.slot]);
+      st_done_valid |-> st_issued_r[i_st_done.slot] && !writes_done_r[i_st_done.slot]);
 
   a_tw_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
