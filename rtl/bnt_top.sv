@@ -52,9 +52,7 @@ module bnt_top
     output logic o_irq
 );
 
-  // no four-step path in this build, so only resident sizes are accepted
-  localparam int unsigned TWO_ADICITY = two_adicity(MODULUS);
-  localparam int unsigned MAX_LOG_N = TWO_ADICITY < LOG_ONCHIP ? TWO_ADICITY : LOG_ONCHIP;
+  localparam int unsigned MAX_LOG_N = max_log_n(MODULUS, LOG_ONCHIP);
   localparam int unsigned TAG_W = 2 * LOG_ONCHIP + 1;
   localparam int unsigned PORTS = 2 * LANES;
 
@@ -85,6 +83,7 @@ module bnt_top
   logic        [RING_IDX_W-1:0]                 qerr_index;
   logic        [AXI_ADDR_W-1:0]                 qerr_addr;
   logic        [           2:0]                 lane_ops;
+  logic        [           2:0]                 scale_ops;
 
   // descriptor fetch and status write
   logic                                         dfetch_valid;
@@ -117,6 +116,9 @@ module bnt_top
   logic                                         tw_done_valid;
   logic        [  JOB_ID_W-1:0]                 tw_done_slot;
   logic                                         tw_done_bad_root;
+  logic                                         tw_cancel;
+  logic                                         factor_ready;
+  logic                                         factor_used;
   logic                                         ld_valid;
   dma_req_t                                     ld;
   logic                                         ld_ready;
@@ -205,6 +207,7 @@ module bnt_top
       .i_qerr_index(qerr_index),
       .i_qerr_addr(qerr_addr),
       .i_lane_ops(lane_ops),
+      .i_scale_ops(scale_ops),
       .o_irq(o_irq)
   );
 
@@ -274,6 +277,7 @@ module bnt_top
       .o_tw_req_valid(tw_req_valid),
       .o_tw_req(tw_req),
       .i_tw_req_ready(tw_req_ready),
+      .o_tw_cancel(tw_cancel),
       .i_tw_done_valid(tw_done_valid),
       .i_tw_done_slot(tw_done_slot),
       .i_tw_done_bad_root(tw_done_bad_root),
@@ -432,7 +436,10 @@ module bnt_top
       .i_lane_a(lane_out_a),
       .i_lane_b(lane_out_b),
       .i_lane_tag(lane_out_tag),
-      .o_lane_ops(lane_ops)
+      .o_lane_ops(lane_ops),
+      .o_scale_ops(scale_ops),
+      .i_factor_ready(factor_ready),
+      .o_factor_used(factor_used)
   );
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
@@ -470,6 +477,9 @@ module bnt_top
       .o_done_valid(tw_done_valid),
       .o_done_slot(tw_done_slot),
       .o_done_bad_root(tw_done_bad_root),
+      .o_factor_ready(factor_ready),
+      .i_factor_used(factor_used),
+      .i_cancel(tw_cancel),
       .i_rd_valid(twr_valid),
       .i_rd_buf(twr_buf),
       .i_rd_addr(twr_addr),
