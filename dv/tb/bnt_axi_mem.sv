@@ -38,6 +38,7 @@ module bnt_axi_mem
   localparam int PERCENT = 100;
   localparam logic [63:0] SEED_MIX = 64'h9e37_79b9_7f4a_7c15;
   localparam logic [63:0] SCRAMBLE = 64'h2545_f491_4f6c_dd1d;
+  localparam int CHUNK_BEATS = 1 << 22;
 
   // behaviour set by the script
   int unsigned rd_latency = 1;
@@ -50,6 +51,18 @@ module bnt_axi_mem
   // contents, one entry per 64-byte beat
   beat_t memory[addr_t];
 
+  // Large buffers are held in dense two-state arrays instead, because the sparse array costs
+  // several times the data per beat. Each array holds one chunk of a region, because the
+  // simulator refused a single array of 1 GiB.
+  region_t regions[$];
+  bit [AXI_DATA_W-1:0] dense[int][];
+
+  // bursts that touch the watched range
+  addr_t watch_lo = '1;
+  addr_t watch_hi = '0;
+  bit watch_write = 1'b0;
+  int unsigned watch_hits = 0;
+
   // transactions in flight
   write_addr_t write_addrs[$];
   write_beat_t write_beats[$];
@@ -57,9 +70,10 @@ module bnt_axi_mem
   read_burst_t read_bursts[$];
   logic [31:0] next_tag;
 
-  // completed status writes
+  // completed status writes and descriptor fetches
   cycle_t status_cycles[$];
   int unsigned status_count;
+  cycle_t fetch_cycles[$];
 
   int unsigned protocol_errors = 0;
 
@@ -113,17 +127,62 @@ module bnt_axi_mem
     rng_state = {32'h0, seed} ^ SEED_MIX;
   endfunction
 
-  function automatic void preload(addr_t addr, beat_t data);
-    memory[addr>>BEAT_SHIFT] = data;
+  function automatic void add_region(addr_t base, addr_t bytes);
+    addr_t first = base >> BEAT_SHIFT;
+    addr_t left = (bytes + (addr_t'(1) << BEAT_SHIFT) - 1) >> BEAT_SHIFT;
+    while (left > 0) begin
+      addr_t count = left < addr_t'(CHUNK_BEATS) ? left : addr_t'(CHUNK_BEATS);
+      int key = regions.size();
+      dense[key] = new[int'(count)];
+      regions.push_back('{first: first, count: count, key: addr_t'(key)});
+      first += count;
+      left -= count;
+    end
   endfunction
 
-  function automatic beat_t peek(addr_t addr);
-    addr_t index = addr >> BEAT_SHIFT;
+  function automatic int region_of(addr_t index);
+    foreach (regions[i]) begin
+      if (index >= regions[i].first && index - regions[i].first < regions[i].count) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic beat_t load(addr_t index);
+    int position = region_of(index);
+    if (position >= 0) return dense[int'(regions[position].key)][index-regions[position].first];
     return memory.exists(index) ? memory[index] : '0;
   endfunction
 
-  function automatic void add_error(addr_t lo, addr_t hi, bit write, resp_t resp);
-    error_rules.push_back('{lo: lo, hi: hi, write: write, resp: resp});
+  function automatic void store(addr_t index, beat_t data);
+    int position = region_of(index);
+    if (position >= 0) dense[int'(regions[position].key)][index-regions[position].first] = data;
+    else memory[index] = data;
+  endfunction
+
+  function automatic void preload(addr_t addr, beat_t data);
+    store(addr >> BEAT_SHIFT, data);
+  endfunction
+
+  function automatic beat_t peek(addr_t addr);
+    return load(addr >> BEAT_SHIFT);
+  endfunction
+
+  // the rule answers OKAY to the first skip bursts that touch it
+  function automatic void add_error(addr_t lo, addr_t hi, bit write, resp_t resp,
+                                    int unsigned skip = 0);
+    error_rules.push_back('{lo: lo, hi: hi, write: write, resp: resp, skip: skip});
+  endfunction
+
+  function automatic void watch(addr_t lo, addr_t hi, bit write);
+    watch_lo = lo;
+    watch_hi = hi;
+    watch_write = write;
+    watch_hits = 0;
+  endfunction
+
+  function automatic bit touches(addr_t addr, len_t len, addr_t lo, addr_t hi);
+    addr_t last_byte = addr + ((addr_t'(len) + 1) << BEAT_SHIFT) - 1;
+    return addr <= hi && last_byte >= lo;
   endfunction
 
   function automatic void clear_errors();
@@ -146,14 +205,16 @@ module bnt_axi_mem
   endfunction
 
   function automatic resp_t burst_resp(addr_t addr, len_t len, bit write);
-    addr_t last_byte = addr + ((addr_t'(len) + 1) << BEAT_SHIFT) - 1;
+    resp_t resp = AXI_RESP_OKAY;
     foreach (error_rules[i]) begin
-      if (error_rules[i].write == write && addr <= error_rules[i].hi &&
-          last_byte >= error_rules[i].lo) begin
-        return error_rules[i].resp;
+      if (error_rules[i].write == write && touches(
+              addr, len, error_rules[i].lo, error_rules[i].hi
+          )) begin
+        if (error_rules[i].skip > 0) error_rules[i].skip = error_rules[i].skip - 1;
+        else if (resp == AXI_RESP_OKAY) resp = error_rules[i].resp;
       end
     end
-    return AXI_RESP_OKAY;
+    return resp;
   endfunction
 
   function automatic cycle_t due_cycle(int unsigned latency);
@@ -207,11 +268,14 @@ module bnt_axi_mem
         if (beat.last != (k == int'(burst.len))) wlast_error_r <= 1'b1;
         if (burst.len == 0 && beat.strb == STRB_STATUS) status = 1'b1;
         if (burst.resp == AXI_RESP_OKAY) begin
-          beat_t merged = memory.exists(index) ? memory[index] : '0;
-          for (int b = 0; b < AXI_STRB_W; b++) begin
-            if (beat.strb[b]) merged[b*8+:8] = beat.data[b*8+:8];
+          beat_t merged = load(index);
+          if (beat.strb == STRB_ALL) merged = beat.data;
+          else begin
+            for (int b = 0; b < AXI_STRB_W; b++) begin
+              if (beat.strb[b]) merged[b*8+:8] = beat.data[b*8+:8];
+            end
           end
-          memory[index] = merged;
+          store(index, merged);
         end
       end
       if (status && burst.addr[DESC_SHIFT-1:0] != '0) status_addr_error_r <= 1'b1;
@@ -269,6 +333,7 @@ module bnt_axi_mem
       read_bursts.delete();
       status_cycles.delete();
       status_count = 0;
+      fetch_cycles.delete();
       next_tag = '0;
       awready_r <= 1'b0;
       wready_r <= 1'b0;
@@ -286,6 +351,9 @@ module bnt_axi_mem
       reads_outstanding_r <= '0;
     end else begin
       // write channels
+      if (aw_hs && watch_write && touches(i_axi_awaddr, i_axi_awlen, watch_lo, watch_hi)) begin
+        watch_hits = watch_hits + 1;
+      end
       if (aw_hs) begin
         write_addrs.push_back('{id: i_axi_awid, addr: i_axi_awaddr, len: i_axi_awlen,
                               resp: burst_resp(i_axi_awaddr, i_axi_awlen, 1'b1)});
@@ -305,6 +373,10 @@ module bnt_axi_mem
       if (!bvalid_r || i_axi_bready) offer_write_resp();
 
       // read address
+      if (ar_hs && !watch_write && touches(i_axi_araddr, i_axi_arlen, watch_lo, watch_hi)) begin
+        watch_hits = watch_hits + 1;
+      end
+      if (ar_hs && i_axi_arid == DESC_FETCH_ID) fetch_cycles.push_back(i_cycle);
       if (ar_hs) begin
         read_bursts.push_back('{id: i_axi_arid, addr: i_axi_araddr, len: i_axi_arlen,
                               resp: burst_resp(i_axi_araddr, i_axi_arlen, 1'b0), tag: next_tag,

@@ -71,8 +71,15 @@ package bnt_tb_pkg;
   typedef struct packed {
     addr_t lo;
     addr_t hi;
-    logic  write;
+    logic write;
     resp_t resp;
+    logic [31:0] skip;
   } error_rule_t;
+
+  typedef struct packed {
+    addr_t first;
+    addr_t count;
+    addr_t key;
+  } region_t;
 
 endpackage

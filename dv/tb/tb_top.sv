@@ -10,6 +10,11 @@ module tb_top #(
   localparam int START_RESET_CYCLES = 8;
   localparam byte CARRIAGE_RETURN = 8'h0d;
   localparam longint unsigned DEFAULT_MAX_CYCLES = 2_000_000;
+  localparam int SLOT_BITS = 256;
+  localparam int SLOT_SHIFT = 5;
+  localparam int REPORTED_MISMATCHES = 4;
+  localparam logic [APB_ADDR_W-1:0] PERF_LANE_OPS_LO = 12'h068;
+  localparam logic [63:0] GOLDEN = 64'h9e37_79b9_7f4a_7c15;
 
   // clock, reset and cycle count
   logic clk = 1'b1;
@@ -317,6 +322,106 @@ module tb_top #(
     else fail_check($sformatf("period expected at most %0d seen %0d", limit, period));
   endfunction
 
+  // bus traffic
+  task automatic wait_access(int unsigned count, longint unsigned limit);
+    cycle_t start = cycle;
+    while (u_mem.watch_hits < count && cycle - start < limit) @(posedge clk);
+    if (u_mem.watch_hits >= count) pass_check();
+    else
+      fail_check($sformatf(
+                 "waitacc expected %0d bursts on %h to %h seen %0d after %0d cycles",
+                 count,
+                 u_mem.watch_lo,
+                 u_mem.watch_hi,
+                 u_mem.watch_hits,
+                 limit
+                 ));
+  endtask
+
+  // 64-bit counters, read HI, LO, HI
+  task automatic read_counter(logic [APB_ADDR_W-1:0] offset, output logic [63:0] value);
+    logic [APB_DATA_W-1:0] high;
+    logic [APB_DATA_W-1:0] low;
+    logic [APB_DATA_W-1:0] again;
+    apb_read(offset + 12'h4, high);
+    apb_read(offset, low);
+    apb_read(offset + 12'h4, again);
+    if (again != high) apb_read(offset, low);
+    value = {again, low};
+  endtask
+
+  // Lane utilization of the last job, from its descriptor fetch request to the handshake of its
+  // status write response, so the window is a little longer than the block's own.
+  task automatic check_utilization(longint unsigned min_percent);
+    logic [63:0] lane_ops;
+    cycle_t window;
+    real percent;
+    read_counter(PERF_LANE_OPS_LO, lane_ops);
+    if (u_mem.fetch_cycles.size() == 0 || u_mem.status_cycles.size() == 0 ||
+        u_mem.status_cycles[$] <= u_mem.fetch_cycles[$]) begin
+      fail_check("utilization needs a descriptor fetch followed by a status write");
+      return;
+    end
+    window  = u_mem.status_cycles[$] - u_mem.fetch_cycles[$];
+    percent = 100.0 * real'(lane_ops) / (real'(LANES) * real'(window));
+    $display("show lane_utilization %0.2f%% (%0d lane ops in %0d cycles)", percent, lane_ops,
+             window);
+    if (percent >= real'(min_percent)) pass_check();
+    else
+      fail_check($sformatf("utilization expected at least %0d%% seen %0.2f%%", min_percent, percent
+                 ));
+  endtask
+
+  // seeded vectors, the same sequence as dv/model/long_case.py
+  function automatic logic [63:0] splitmix(logic [63:0] state);
+    logic [63:0] mixed = state + GOLDEN;
+    mixed = (mixed ^ (mixed >> 30)) * 64'hbf58_476d_1ce4_e5b9;
+    mixed = (mixed ^ (mixed >> 27)) * 64'h94d0_49bb_1331_11eb;
+    return mixed ^ (mixed >> 31);
+  endfunction
+
+  function automatic logic [SLOT_BITS-1:0] seeded_element(logic [31:0] seed, logic [31:0] index);
+    logic [SLOT_BITS-1:0] value;
+    for (int word = 0; word < SLOT_BITS / 64; word++) begin
+      value[word*64+:64] = splitmix({seed, index[29:0], 2'(word)});
+    end
+    value = value & ((SLOT_BITS'(1) << FIELD_W) - 1);
+    return value % MODULUS;
+  endfunction
+
+  function automatic void fill_seeded(addr_t base, longint unsigned count, logic [31:0] seed);
+    for (longint unsigned i = 0; i < count; i++) begin
+      addr_t addr = base + addr_t'(i << SLOT_SHIFT);
+      beat_t beat = u_mem.peek(addr);
+      beat[addr[BEAT_SHIFT-1]*SLOT_BITS+:SLOT_BITS] = seeded_element(seed, 32'(i));
+      u_mem.preload(addr, beat);
+    end
+  endfunction
+
+  function automatic void check_seeded(addr_t base, longint unsigned count, logic [31:0] seed);
+    longint unsigned mismatches = 0;
+    for (longint unsigned i = 0; i < count; i++) begin
+      addr_t addr = base + addr_t'(i << SLOT_SHIFT);
+      beat_t beat = u_mem.peek(addr);
+      logic [SLOT_BITS-1:0] value = beat[addr[BEAT_SHIFT-1]*SLOT_BITS+:SLOT_BITS];
+      logic [SLOT_BITS-1:0] expect_value = seeded_element(seed, 32'(i));
+      if (value !== expect_value) begin
+        if (mismatches < longint'(REPORTED_MISMATCHES))
+          $display(
+              "tb: line %0d: element %0d at %h expected %h seen %h",
+              line_number,
+              i,
+              addr,
+              expect_value,
+              value
+          );
+        mismatches++;
+      end
+    end
+    if (mismatches == 0) pass_check();
+    else fail_check($sformatf("checkfill %h: %0d of %0d elements differ", base, mismatches, count));
+  endfunction
+
   function automatic bit aligned(addr_t addr);
     return addr[BEAT_SHIFT-1:0] == '0;
   endfunction
@@ -461,12 +566,62 @@ module tb_top #(
       end
 
       "err": begin
-        ok = tokens.size() == 5 && parse_hex(tokens[1], AXI_ADDR_W, hex[0]) &&
-            parse_hex(tokens[2], AXI_ADDR_W, hex[1]) && (tokens[3] == "r" || tokens[3] == "w") &&
-            parse_hex(tokens[4], AXI_RESP_W, hex[2]) &&
-            (resp_t'(hex[2]) == AXI_RESP_SLVERR || resp_t'(hex[2]) == AXI_RESP_DECERR);
+        number[0] = 0;
+        ok = (tokens.size() == 5 || tokens.size() == 6) &&
+            parse_hex(tokens[1], AXI_ADDR_W, hex[0]) && parse_hex(tokens[2], AXI_ADDR_W, hex[1]) &&
+            (tokens[3] == "r" || tokens[3] == "w") && parse_hex(tokens[4], AXI_RESP_W, hex[2]) &&
+            (resp_t'(hex[2]) == AXI_RESP_SLVERR || resp_t'(hex[2]) == AXI_RESP_DECERR) &&
+            (tokens.size() == 5 || parse_dec(tokens[5], number[0]));
         if (!ok) fail_check({"bad line: ", tokens_text(tokens)});
-        else u_mem.add_error(addr_t'(hex[0]), addr_t'(hex[1]), tokens[3] == "w", resp_t'(hex[2]));
+        else
+          u_mem.add_error(addr_t'(hex[0]), addr_t'(hex[1]), tokens[3] == "w", resp_t'(hex[2]),
+                          int'(number[0]));
+      end
+
+      "watch": begin
+        ok = tokens.size() == 4 && (tokens[1] == "r" || tokens[1] == "w") &&
+            parse_hex(tokens[2], AXI_ADDR_W, hex[0]) && parse_hex(tokens[3], AXI_ADDR_W, hex[1]);
+        if (!ok) fail_check({"bad line: ", tokens_text(tokens)});
+        else u_mem.watch(addr_t'(hex[0]), addr_t'(hex[1]), tokens[1] == "w");
+      end
+
+      "waitacc": begin
+        ok = tokens.size() == 3 && parse_dec(tokens[1], number[0]) &&
+            parse_dec(tokens[2], number[1]);
+        if (!ok) fail_check({"bad line: ", tokens_text(tokens)});
+        else wait_access(int'(number[0]), number[1]);
+      end
+
+      "region": begin
+        ok = tokens.size() == 3 && parse_hex(tokens[1], AXI_ADDR_W, hex[0]) &&
+            parse_hex(tokens[2], AXI_ADDR_W, hex[1]) && aligned(addr_t'(hex[0]));
+        if (!ok) fail_check({"bad line: ", tokens_text(tokens)});
+        else u_mem.add_region(addr_t'(hex[0]), addr_t'(hex[1]));
+      end
+
+      "fill", "checkfill": begin
+        ok = tokens.size() == 4 && parse_hex(tokens[1], AXI_ADDR_W, hex[0]) &&
+            parse_dec(tokens[2], number[0]) && parse_dec(tokens[3], number[1]) &&
+            (addr_t'(hex[0]) & ((addr_t'(1) << SLOT_SHIFT) - 1)) == '0;
+        if (!ok) fail_check({"bad line: ", tokens_text(tokens)});
+        else if (command == "fill") fill_seeded(addr_t'(hex[0]), number[0], 32'(number[1]));
+        else check_seeded(addr_t'(hex[0]), number[0], 32'(number[1]));
+      end
+
+      "show64": begin
+        logic [63:0] counter;
+        ok = tokens.size() == 3 && parse_hex(tokens[1], APB_ADDR_W, hex[0]);
+        if (!ok) fail_check({"bad line: ", tokens_text(tokens)});
+        else begin
+          read_counter(APB_ADDR_W'(hex[0]), counter);
+          $display("show %s %0d", tokens[2], counter);
+        end
+      end
+
+      "utilization": begin
+        ok = tokens.size() == 2 && parse_dec(tokens[1], number[0]) && number[0] <= 100;
+        if (!ok) fail_check({"bad line: ", tokens_text(tokens)});
+        else check_utilization(number[0]);
       end
 
       "errclear": begin
