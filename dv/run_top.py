@@ -9,6 +9,7 @@ The build and run commands are templates from the Makefile. Their fields
 import argparse
 import concurrent.futures
 import hashlib
+import json
 import os
 import re
 import shlex
@@ -31,7 +32,8 @@ def parse_args():
     parser.add_argument("--run", required=True, help="run command template")
     parser.add_argument("--known", default="dv/known_failures.txt")
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--max-cycles", type=int, default=2_000_000)
+    parser.add_argument("--max-cycles", type=int, default=2_000_000,
+                        help="cycle watchdog of a case whose file sets no max_cycles")
     parser.add_argument("--timeout", type=int, default=900, help="seconds per run")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     return parser.parse_args()
@@ -86,6 +88,7 @@ class Case:
         self.verdict = None
         self.detail = ""
         self.figures = []
+        self.max_cycles = json.loads(path.read_text()).get("max_cycles")
 
 
 def generate(case, args):
@@ -129,7 +132,7 @@ def simulate(case, args, out):
         "build": str(out / "builds" / case.key),
         "seed": str(args.seed),
         "script": str(case.script.resolve()),
-        "max_cycles": str(args.max_cycles),
+        "max_cycles": str(case.max_cycles or args.max_cycles),
     }
     command = expand(args.run, fields, case.params)
     code, text = run_logged(command, case.dir / "sim.log", args.timeout)

@@ -56,6 +56,8 @@ REG_PERF_LANE_OPS_LO = 0x068
 REG_PERF_LANE_OPS_HI = 0x06C
 REG_PERF_JOBS = 0x070
 REG_PERF_CTRL = 0x074
+REG_PERF_SCALE_OPS_LO = 0x078
+REG_PERF_SCALE_OPS_HI = 0x07C
 
 IRQ_JOB_DONE = 1
 IRQ_JOB_ERROR = 2
@@ -76,6 +78,13 @@ def bit_reverse(index, bits):
         result = (result << 1) | (index & 1)
         index >>= 1
     return result
+
+
+def bit_reverse_table(bits):
+    table = [0] * (1 << bits)
+    for index in range(1, 1 << bits):
+        table[index] = table[index >> 1] >> 1 | (index & 1) << (bits - 1)
+    return table
 
 
 class Field:
@@ -125,6 +134,17 @@ class Field:
         return 0 <= slot < self.p
 
 
+def default_max_log_n(log_onchip, adicity):
+    return min(24, adicity, 3 * log_onchip - 6)
+
+
+def passes(log_n, log_onchip):
+    """Passes through memory of a transform: 1 when resident, else 2 or 3."""
+    if log_n <= log_onchip:
+        return 1
+    return 2 if log_n <= 2 * log_onchip - 3 else 3
+
+
 def ntt_direct(values, w, p):
     n = len(values)
     return [sum(values[i] * pow(w, i * k, p) for i in range(n)) % p for k in range(n)]
@@ -134,7 +154,7 @@ def ntt_fast(values, w, p):
     """Iterative radix-2 decimation-in-time transform, natural order in and out."""
     n = len(values)
     bits = n.bit_length() - 1
-    data = [values[bit_reverse(i, bits)] % p for i in range(n)]
+    data = [values[r] % p for r in bit_reverse_table(bits)]
     length = 2
     while length <= n:
         half = length // 2
@@ -142,12 +162,19 @@ def ntt_fast(values, w, p):
         twiddles = [1] * half
         for j in range(1, half):
             twiddles[j] = twiddles[j - 1] * step % p
-        for start in range(0, n, length):
-            for j in range(half):
-                upper = data[start + j]
-                lower = data[start + j + half] * twiddles[j] % p
-                data[start + j] = (upper + lower) % p
-                data[start + j + half] = (upper - lower) % p
+        # whole slices at a time, by block or by twiddle, whichever gives the longer slices
+        if half >= n // length:
+            for start in range(0, n, length):
+                upper = data[start : start + half]
+                lower = [a * t % p for a, t in zip(data[start + half : start + length], twiddles)]
+                data[start : start + half] = [(u + v) % p for u, v in zip(upper, lower)]
+                data[start + half : start + length] = [(u - v) % p for u, v in zip(upper, lower)]
+        else:
+            for j, t in enumerate(twiddles):
+                upper = data[j::length]
+                lower = [a * t % p for a in data[j + half :: length]]
+                data[j::length] = [(u + v) % p for u, v in zip(upper, lower)]
+                data[j + half :: length] = [(u - v) % p for u, v in zip(upper, lower)]
         length *= 2
     return data
 
@@ -158,17 +185,24 @@ def ntt(values, w, p):
     return ntt_fast(values, w, p)
 
 
+def powers(g, n, p):
+    out = [1] * n
+    for i in range(1, n):
+        out[i] = out[i - 1] * g % p
+    return out
+
+
 def forward(fld, x, w, g=1, layout=0):
     p = fld.p
     n = len(x)
-    shifted = [x[i] * pow(g, i, p) % p for i in range(n)]
+    shifted = [a * b % p for a, b in zip(x, powers(g, n, p))]
     spectrum = ntt(shifted, w, p)
     if layout == 0:
         return spectrum
     bits = n.bit_length() - 1
     out = [0] * n
-    for k in range(n):
-        out[bit_reverse(k, bits)] = spectrum[k]
+    for k, r in enumerate(bit_reverse_table(bits)):
+        out[r] = spectrum[k]
     return out
 
 
@@ -179,10 +213,10 @@ def inverse(fld, data, w, g=1, layout=0):
         spectrum = list(data)
     else:
         bits = n.bit_length() - 1
-        spectrum = [data[bit_reverse(k, bits)] for k in range(n)]
+        spectrum = [data[r] for r in bit_reverse_table(bits)]
     summed = ntt(spectrum, w, p)
     n_inv = pow(n, -1, p)
-    return [n_inv * pow(g, i, p) * summed[i] % p for i in range(n)]
+    return [n_inv * a * b % p for a, b in zip(powers(g, n, p), summed)]
 
 
 def pointwise(fld, x, y):
@@ -301,9 +335,12 @@ class Memory:
             base = (addr + pos) & ~(BEAT_BYTES - 1)
             offset = addr + pos - base
             take = min(len(data) - pos, BEAT_BYTES - offset)
-            beat = bytearray(self.beats.get(base, 0).to_bytes(BEAT_BYTES, "little"))
-            beat[offset : offset + take] = data[pos : pos + take]
-            self.beats[base] = int.from_bytes(beat, "little")
+            if take == BEAT_BYTES:
+                self.beats[base] = int.from_bytes(data[pos : pos + take], "little")
+            else:
+                beat = bytearray(self.beats.get(base, 0).to_bytes(BEAT_BYTES, "little"))
+                beat[offset : offset + take] = data[pos : pos + take]
+                self.beats[base] = int.from_bytes(beat, "little")
             self.undefined.discard(base)
             pos += take
 
@@ -337,6 +374,7 @@ class ErrRule:
     hi: int
     kind: str
     resp: int
+    skip: int = 0
 
     def hits(self, addr, length):
         return overlaps(self.lo, self.hi - self.lo + 1, addr, length)
@@ -361,7 +399,7 @@ class Block:
         self.lanes = lanes
         self.log_onchip = log_onchip
         if max_log_n is None:
-            max_log_n = min(log_onchip, self.fld.adicity)
+            max_log_n = default_max_log_n(log_onchip, self.fld.adicity)
         self.max_log_n = max_log_n
         self.mem = Memory()
         self.rules = []
@@ -557,7 +595,45 @@ class Block:
             for source in addresses[0:1] + addresses[2:]:
                 if source != desc.dst and overlaps(source, length, desc.dst, length):
                     return True
+            if not transform or desc.layout == 0 or desc.coset:
+                return True
         return False
+
+    def four_step(self, desc):
+        """A transform that passes through memory; it runs with no other job in flight."""
+        transform = desc.opcode in (OP_FORWARD, OP_INVERSE)
+        return transform and desc.log_n > self.log_onchip and not self.bad_descriptor(desc)
+
+    def counted_rule_outcome(self, desc, four_step):
+        """A rule with a skip count lets that many bursts through first. Each pass of a four-step
+        job is taken to read every element of its input once and write every element once."""
+        length = SLOT_BYTES * desc.n
+        ranges = [desc.src, desc.dst] + ([desc.src2] if desc.opcode == OP_POINTWISE else [])
+        touching = [r for r in self.rules if any(r.hits(a, length) for a in ranges)]
+        if not any(r.skip for r in touching):
+            return None
+        if not four_step:
+            raise ModelError("a rule with a skip count is for four-step jobs only")
+        if len(touching) > 1:
+            raise ModelError("a four-step job with a counted rule may meet no other rule")
+        rule = touching[0]
+        if rule.hi - rule.lo >= BEAT_BYTES or rule.lo % 4096:
+            raise ModelError("a counted rule must be one beat that starts a 4 KiB page")
+        vector = self.mem.read_vector(desc.src, desc.n)
+        if any(not self.fld.is_canonical(v) for v in vector):
+            raise ModelError("a counted rule on a job with a non-canonical element")
+        for pass_index in range(passes(desc.log_n, self.log_onchip)):
+            read_base = desc.src if pass_index == 0 else desc.dst
+            base = read_base if rule.kind == "r" else desc.dst
+            if not rule.hits(base, length):
+                continue
+            if rule.skip:
+                rule.skip -= 1
+                continue
+            self.mem.mark_undefined(desc.dst, length)
+            channel = 0 if rule.kind == "r" else 1
+            return Outcome(pack_status(AXI_ERROR, channel, rule.resp), rule.lo, dst_undefined=True)
+        raise ModelError("a counted rule must fire within the four-step job it touches")
 
     def execute(self, desc):
         fld = self.fld
@@ -571,6 +647,10 @@ class Block:
             return Outcome(pack_status(BAD_ROOT))
 
         sources = [desc.src] if transform else [desc.src, desc.src2]
+        four_step = self.four_step(desc)
+        counted = self.counted_rule_outcome(desc, four_step)
+        if counted:
+            return counted
         read_hits = []
         for source in sources:
             for rule in self.rules:
@@ -585,6 +665,8 @@ class Block:
             rule, start = read_hits[0]
             if start % 4096:
                 raise ModelError("a read error must start a 4 KiB page so that its burst address is known")
+            if four_step and self.rule_hit("w", desc.dst, length):
+                raise ModelError("a four-step job may meet its read and write errors in either order")
             resident = desc.log_n <= self.log_onchip
             out = Outcome(pack_status(AXI_ERROR, 0, rule.resp), start)
             out.dst_undefined = not resident
@@ -595,11 +677,26 @@ class Block:
         vectors = [mem.read_vector(source, n) for source in sources]
         offending = [i for i in range(n) if any(not fld.is_canonical(v[i]) for v in vectors)]
         if offending:
+            if four_step and self.rule_hit("w", desc.dst, length):
+                raise ModelError("a write error of a four-step job may come before or after its non-canonical element")
             out = Outcome(pack_status(NON_CANONICAL, index=offending[0]))
             if desc.log_n > self.log_onchip:
                 out.dst_undefined = True
                 mem.mark_undefined(desc.dst, length)
             return out
+
+        # later passes read the destination, but only after a clean first pass
+        if four_step:
+            dst_hits = [rule for rule in self.rules if rule.kind == "r" and rule.hits(desc.dst, length)]
+            if dst_hits:
+                rule = dst_hits[0]
+                start = max(rule.lo, desc.dst)
+                if len(dst_hits) > 1 or rule.hi - rule.lo >= BEAT_BYTES or start % 4096:
+                    raise ModelError("a read error must hit one beat that starts a 4 KiB page")
+                if self.rule_hit("w", desc.dst, length):
+                    raise ModelError("a four-step job may meet its read and write errors in either order")
+                mem.mark_undefined(desc.dst, length)
+                return Outcome(pack_status(AXI_ERROR, 0, rule.resp), start, dst_undefined=True)
 
         if desc.opcode == OP_POINTWISE:
             result = pointwise(fld, vectors[0], vectors[1])

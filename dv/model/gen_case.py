@@ -8,16 +8,19 @@ A case is a JSON object:
 
   build      lanes, log_onchip, field_w, optional modulus (hex) and
              max_log_n (the expected CAPS.MAX_LOG_N, default
-             min(log_onchip, two-adicity))
+             min(24, two-adicity, 3 * log_onchip - 6))
   seed       seed of the source data
   config     initial memory behaviour [rd_latency, wr_latency, stall_pct, reorder, seed]
   ring       {"base": hex, "size": n}, programmed before the first step
   irq_enable initial IRQ_ENABLE (default 0)
   enable     set CTRL.ENABLE before the first step (default true)
   wait_cycles  time-out of every wait (default 400000)
+  max_cycles   cycle watchdog of the run, read by dv/run_top.py (default
+               its --max-cycles)
   final_check  check every buffer and descriptor before the end (default true)
   buffers    name -> {"addr": hex, "n": elements, "fill": "random" | "corners" |
-             "edge" (product operands in two halves) | "pattern" (default), "set": [[index, value], ...]}; a value is
+             "edge" (product operands in two halves) | "pattern" (default) |
+             "none" (not preloaded, reads as zero), "set": [[index, value], ...]}; a value is
              "zero", "one", "pm1", "p", "p+1", "high" (bit FIELD_W set),
              "max" (all 256 bits set), "rmod", "mont_pm1" or a hex number
   expect_equal  pairs of buffers the model must leave equal (a check of the case)
@@ -26,7 +29,8 @@ A case is a JSON object:
               next ring slots and RING_HEAD, then wait and check
     wait      wait for the queue to drain, then check memory and registers
     random    {"pool": [buffer, ...], "batches", "batch", "seed", "max_log_n",
-              "bad_root_rate"}: batches of random jobs over the pool
+              "bad_root_rate"}: batches of random jobs over the pool, of
+              resident sizes unless max_log_n is given
     statwait  wait for every status write the model expects, no checks
     check     check memory and registers ("full": every buffer)
     apbw      {"offset": hex, "value": hex} (the model follows the write)
@@ -35,7 +39,11 @@ A case is a JSON object:
     irq       {"level": 0 | 1, "cycles": n}
     idle      {"cycles": n}
     config    {"args": [...]}
-    err       {"lo": hex or buffer name, "element": i, "hi": hex, "kind": "r" | "w", "resp": 2 | 3}
+    err       {"lo": hex or buffer name, "element": i, "hi": hex, "kind": "r" | "w", "resp": 2 | 3,
+              "skip": bursts let through before the first error (four-step jobs only)}
+    watch     {"buffer", "element", "length", "kind": "r" | "w"}: count the bursts
+              that touch the range from here on
+    waitacc   {"count", "cycles"}: wait until that many bursts have touched it
     errclear
     abort     {"in_flight": n, "idle": cycles, "writes": n}: wait for n jobs
               in flight and the given idle cycles, write CTRL.ABORT (back to
@@ -177,6 +185,11 @@ class Generator:
             values = self.edge_pairs(n // 2)
         elif kind == "pattern":
             values = [pattern_slot(addr + bm.SLOT_BYTES * i) for i in range(n)]
+        elif kind == "none":
+            if spec.get("set"):
+                raise CaseError("buffer %s is not preloaded, so it takes no set" % name)
+            self.buffers[name] = (addr, n)
+            return
         else:
             raise CaseError("unknown fill %s" % kind)
         for index, value in spec.get("set", []):
@@ -328,7 +341,8 @@ class Generator:
             self.step_wait({})
 
     def check_hazards(self, indices):
-        """Reject a later job writing what an earlier job in flight reads."""
+        """Reject a later job writing what an earlier job in flight reads. A four-step job runs
+        alone, so it is never in flight with another job, and neither are the jobs on its two sides."""
         block = self.block
         descs = [bm.Descriptor.unpack(block.mem.read_bytes(block.desc_addr(i), bm.DESC_BYTES)) for i in indices]
         for later in range(len(descs)):
@@ -336,6 +350,8 @@ class Generator:
                 a = descs[earlier]
                 b = descs[later]
                 if block.bad_descriptor(a) or block.bad_descriptor(b):
+                    continue
+                if any(block.four_step(d) for d in descs[earlier : later + 1]):
                     continue
                 length_a = bm.SLOT_BYTES * a.n
                 length_b = bm.SLOT_BYTES * b.n
@@ -358,7 +374,7 @@ class Generator:
     def step_random(self, step):
         """Batches of random jobs over a pool of buffers, redrawn when a job would write what an earlier job of the batch reads."""
         pool = step["pool"]
-        max_log = step.get("max_log_n", self.block.max_log_n)
+        max_log = step.get("max_log_n", min(self.block.max_log_n, self.block.log_onchip))
         rng = random.Random(step.get("seed", 1))
         for _ in range(step["batches"]):
             jobs = []
@@ -496,8 +512,14 @@ class Generator:
         hi = hexnum(step["hi"]) if "hi" in step else lo + step.get("length", 64) - 1
         kind = step["kind"]
         resp = step.get("resp", bm.RESP_SLVERR)
-        self.block.rules.append(bm.ErrRule(lo, hi, kind, resp))
-        self.emit("err", "%x" % lo, "%x" % hi, kind, resp)
+        skip = step.get("skip", 0)
+        self.block.rules.append(bm.ErrRule(lo, hi, kind, resp, skip))
+        self.emit("err", "%x" % lo, "%x" % hi, kind, resp, *([skip] if skip else []))
+
+    def step_watch(self, step):
+        base, _ = self.buffers[step["buffer"]]
+        lo = base + bm.SLOT_BYTES * step.get("element", 0)
+        self.emit("watch", step["kind"], "%x" % lo, "%x" % (lo + step.get("length", 64) - 1))
 
     def step_irq(self, step):
         level = step["level"]
@@ -534,6 +556,10 @@ class Generator:
             self.emit("config", *step["args"])
         elif op == "err":
             self.step_err(step)
+        elif op == "watch":
+            self.step_watch(step)
+        elif op == "waitacc":
+            self.emit("waitacc", step.get("count", 1), step.get("cycles", self.wait_cycles))
         elif op == "errclear":
             self.block.rules = []
             self.emit("errclear")

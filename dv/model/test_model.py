@@ -243,7 +243,7 @@ def test_same_destination_later_job_remains():
 
 def test_ring_registers():
     block = bm.Block(4, 12, 256, bm.BLS12_381_R)
-    assert block.register(bm.REG_CAPS) == 4 | 12 << 8 | 12 << 16
+    assert block.register(bm.REG_CAPS) == 4 | 12 << 8 | 24 << 16
     block.apb_write(bm.REG_RING_BASE_LO, 0x12345FFF)
     assert block.register(bm.REG_RING_BASE_LO) == 0x12345F80
     block.apb_write(bm.REG_RING_SIZE, 8)
@@ -252,6 +252,195 @@ def test_ring_registers():
     block.apb_write(bm.REG_CTRL, 1)
     block.apb_write(bm.REG_RING_SIZE, 4)
     assert block.ring_size == 8
+
+
+# four-step transforms
+
+@pytest.mark.parametrize(
+    "log_onchip, width, expected",
+    [(4, 16, 6), (5, 32, 9), (6, 16, 12), (8, 16, 12), (8, 32, 18), (12, 16, 12), (12, 32, 24), (12, 64, 24), (12, 256, 24)],
+)
+def test_max_log_n_default(log_onchip, width, expected):
+    block = bm.Block(2, log_onchip, width, bm.MODULI[width])
+    assert block.max_log_n == expected
+    assert block.register(bm.REG_CAPS) == 2 | log_onchip << 8 | expected << 16
+
+
+def test_passes():
+    assert [bm.passes(log_n, 6) for log_n in (1, 6, 7, 9, 10, 12)] == [1, 1, 2, 2, 3, 3]
+    assert [bm.passes(log_n, 12) for log_n in (12, 13, 16, 21, 22, 24)] == [1, 2, 2, 2, 3, 3]
+
+
+def galois_root(p, n):
+    impulse = [0] * n
+    impulse[1] = 1
+    return int(galois.ntt(impulse, modulus=p)[1])
+
+
+@pytest.mark.parametrize("log_onchip, width, log_n", [(4, 16, 5), (4, 16, 6), (5, 32, 6), (5, 32, 8), (5, 32, 9), (6, 16, 10)])
+def test_four_step_jobs_match_galois(log_onchip, width, log_n):
+    block = bm.Block(1, log_onchip, width, bm.MODULI[width])
+    fld = block.fld
+    n = 1 << log_n
+    rng = random.Random(width * 100 + log_n)
+    x = [rng.randrange(fld.p) for _ in range(n)]
+    x[0], x[1], x[n - 1] = 0, 1, fld.p - 1
+    w = galois_root(fld.p, n)
+    block.mem.write_vector(0x200000, x)
+
+    forward = bm.Descriptor(opcode=bm.OP_FORWARD, log_n=log_n, layout=1, src=0x200000, dst=0x400000, root=fld.to_mont(w))
+    assert block.four_step(forward)
+    assert run_one(block, forward) == (bm.DONE, 0)
+    out = block.mem.read_vector(0x400000, n)
+    assert [out[bm.bit_reverse(k, log_n)] for k in range(n)] == [int(v) for v in galois.ntt(x, modulus=fld.p)]
+
+    inverse = bm.Descriptor(opcode=bm.OP_INVERSE, log_n=log_n, layout=1, src=0x400000, dst=0x600000, root=fld.to_mont(fld.inverse(w)))
+    assert run_one(block, inverse) == (bm.DONE, 0)
+    assert block.mem.read_vector(0x600000, n) == x
+
+    spectrum = [rng.randrange(fld.p) for _ in range(n)]
+    block.mem.write_vector(0x800000, [spectrum[bm.bit_reverse(k, log_n)] for k in range(n)])
+    assert run_one(block, bm.Descriptor(**dict(vars(inverse), src=0x800000, dst=0xA00000))) == (bm.DONE, 0)
+    assert block.mem.read_vector(0xA00000, n) == [int(v) for v in galois.intt(spectrum, modulus=fld.p)]
+
+
+def four_step_block():
+    """A build with LOG_ONCHIP 4 (MAX_LOG_N 6), a 64-element source at 0x10000 and a marked destination at 0x20000."""
+    block = bm.Block(1, 4, 16, bm.MODULI[16])
+    fld = block.fld
+    x = [i * 5 % fld.p for i in range(64)]
+    block.mem.write_vector(0x10000, x)
+    block.mem.write_vector(0x20000, [0xAB] * 64)
+    return block, x
+
+
+def four_step_desc(block, **change):
+    fld = block.fld
+    log_n = change.get("log_n", 5)
+    desc = dict(opcode=bm.OP_FORWARD, log_n=log_n, layout=1, src=0x10000, dst=0x20000, root=fld.to_mont(fld.root_of_unity(1 << log_n)))
+    desc.update(change)
+    return bm.Descriptor(**desc)
+
+
+@pytest.mark.parametrize(
+    "change",
+    [
+        {"layout": 0},
+        {"opcode": bm.OP_INVERSE, "layout": 0},
+        {"coset": 1, "coset_gen": 1},
+        {"opcode": bm.OP_POINTWISE, "src2": 0x10000},
+        {"log_n": 7},
+        {"src": 0x10040},
+        {"dst": 0x200C0},
+        {"dst": 0x10200},
+        {"dst": 0x10000, "src": 0x10100},
+        {"dst": 0x10300},
+        {"layout": 0, "root": 1},
+    ],
+)
+def test_four_step_bad_descriptor(change):
+    block, x = four_step_block()
+    assert run_one(block, four_step_desc(block, **change)) == (bm.BAD_DESC, 0)
+    assert block.mem.read_vector(0x10000, 64) == x
+    assert block.mem.read_vector(0x20000, 64) == [0xAB] * 64
+
+
+@pytest.mark.parametrize(
+    "change",
+    [
+        {"src": 0x10100},
+        {"dst": 0x20100},
+        {"dst": 0x10400},
+        {"log_n": 6},
+        {"log_n": 4, "layout": 0, "src": 0x10040, "dst": 0x10080},
+        {"opcode": bm.OP_POINTWISE, "log_n": 4, "src2": 0x10040, "dst": 0x10000},
+    ],
+)
+def test_four_step_rule_boundaries(change):
+    block, _ = four_step_block()
+    assert run_one(block, four_step_desc(block, **change)) == (bm.DONE, 0)
+
+
+def test_four_step_in_place():
+    block, x = four_step_block()
+    fld = block.fld
+    desc = four_step_desc(block, dst=0x10000)
+    assert block.four_step(desc)
+    assert run_one(block, desc) == (bm.DONE, 0)
+    assert block.mem.read_vector(0x10000, 32) == bm.forward(fld, x[:32], fld.root_of_unity(32), layout=1)
+
+
+@pytest.mark.parametrize("offenders, lowest", [([31], 31), ([16, 8], 8), ([24, 3, 30], 3)])
+def test_four_step_non_canonical(offenders, lowest):
+    block, _ = four_step_block()
+    fld = block.fld
+    for number, index in enumerate(offenders):
+        block.mem.write_vector(0x10000 + 32 * index, [fld.p if number % 2 else 1 << 16])
+    assert run_one(block, four_step_desc(block)) == (bm.pack_status(bm.NON_CANONICAL, index=lowest), 0)
+    assert not block.mem.is_defined(0x20000, 32 * 32)
+    assert block.mem.is_defined(0x20000 + 32 * 32, 32 * 32)
+
+
+def test_four_step_bad_root_leaves_destination():
+    block, _ = four_step_block()
+    fld = block.fld
+    block.mem.write_vector(0x10000 + 32 * 4, [fld.p])
+    half = fld.to_mont(fld.root_of_unity(16))
+    assert run_one(block, four_step_desc(block, root=half)) == (bm.BAD_ROOT, 0)
+    assert block.mem.is_defined(0x20000, 32 * 32)
+    assert block.mem.read_vector(0x20000, 64) == [0xAB] * 64
+
+
+def test_four_step_errors_on_destination():
+    block, _ = four_step_block()
+    block.rules.append(bm.ErrRule(0x21000, 0x2103F, "r", 2))
+    desc = four_step_desc(block, dst=0x20C00, log_n=6)
+    assert run_one(block, desc) == (bm.pack_status(bm.AXI_ERROR, 0, 2), 0x21000)
+    assert not block.mem.is_defined(0x20C00, 32 * 64)
+
+    block, _ = four_step_block()
+    fld = block.fld
+    block.rules.append(bm.ErrRule(0x21000, 0x2103F, "r", 2))
+    block.mem.write_vector(0x10000 + 32 * 60, [fld.p])
+    assert run_one(block, desc) == (bm.pack_status(bm.NON_CANONICAL, index=60), 0)
+
+    block, _ = four_step_block()
+    block.rules.append(bm.ErrRule(0x21000, 0x2103F, "w", 3))
+    block.mem.write_vector(0x10000 + 32 * 60, [block.fld.p])
+    with pytest.raises(bm.ModelError):
+        run_one(block, desc)
+
+
+def hazard_case(first_log_n):
+    return {"build": {"lanes": 1, "log_onchip": 4, "field_w": 16}, "ring": {"base": "100000", "size": 8},
+            "buffers": {"a": {"addr": "200000", "n": 32, "fill": "random"}, "b": {"addr": "201000", "n": 32},
+                        "c": {"addr": "202000", "n": 16, "fill": "random"}},
+            "steps": [{"op": "jobs", "jobs": [{"type": "forward", "log_n": first_log_n, "layout": 1, "src": "a", "dst": "b"},
+                                              {"type": "forward", "log_n": 4, "src": "c", "dst": "a"}]}]}
+
+
+def test_four_step_job_runs_alone():
+    generator = gen_case.Generator(hazard_case(5), "alone")
+    generator.generate()
+    assert [outcome.status for _, _, outcome in generator.block.job_log] == [bm.DONE, bm.DONE]
+    with pytest.raises(gen_case.CaseError):
+        gen_case.Generator(hazard_case(4), "together").generate()
+
+    case = hazard_case(5)
+    case["buffers"]["d"] = {"addr": "203000", "n": 16}
+    case["steps"][0]["jobs"].insert(0, {"type": "forward", "log_n": 4, "src": "a", "dst": "d"})
+    gen_case.Generator(case, "alone_between").generate()
+
+
+def test_random_jobs_stay_resident():
+    case = {"build": {"lanes": 1, "log_onchip": 4, "field_w": 16}, "ring": {"base": "100000", "size": 8},
+            "buffers": {"p%d" % i: {"addr": "%x" % (0x200000 + 0x1000 * i), "n": 16, "fill": "random"} for i in range(4)},
+            "steps": [{"op": "random", "pool": ["p0", "p1", "p2", "p3"], "batches": 8, "batch": 5, "seed": 3}]}
+    generator = gen_case.Generator(case, "random_resident")
+    generator.generate()
+    assert generator.block.max_log_n == 6
+    sizes = [desc.log_n for _, desc, _ in generator.block.job_log]
+    assert len(sizes) >= 8 and max(sizes) == 4
 
 
 # scenario script syntax
@@ -270,7 +459,9 @@ COMMANDS = {
     "idle": ["dec"],
     "check": ["addr", "beat", "beat"],
     "checkany": ["addr", "beat", "beat", "beat"],
-    "err": ["hex", "hex", "kind", "resp"],
+    "err": ["hex", "hex", "kind", "resp", "dec?"],
+    "watch": ["kind", "hex", "hex"],
+    "waitacc": ["dec", "dec"],
     "errclear": [],
     "reset": ["dec"],
     "statwait": ["dec", "dec"],
@@ -312,11 +503,12 @@ def parse_script(text):
         tokens = line.split(" ")
         assert tokens[0] in COMMANDS, "line %d: unknown command %s" % (number, tokens[0])
         kinds = COMMANDS[tokens[0]]
-        assert len(tokens) == len(kinds) + 1, "line %d: %d arguments" % (number, len(tokens) - 1)
+        required = len([kind for kind in kinds if not kind.endswith("?")])
+        assert required <= len(tokens) - 1 <= len(kinds), "line %d: %d arguments" % (number, len(tokens) - 1)
         for kind, token in zip(kinds, tokens[1:]):
-            assert token_ok(kind, token), "line %d: bad %s %s" % (number, kind, token)
+            assert token_ok(kind.rstrip("?"), token), "line %d: bad %s %s" % (number, kind, token)
         commands += 1
-        if tokens[0] in ("apbr", "poll", "irq", "check", "checkany", "statwait", "period"):
+        if tokens[0] in ("apbr", "poll", "irq", "check", "checkany", "statwait", "period", "waitacc"):
             checks += 1
         if tokens[0] == "end":
             ended = True
@@ -330,6 +522,9 @@ def test_parser_rejects_bad_lines():
         parse_script("apbw 10\n")
     with pytest.raises(AssertionError):
         parse_script("mem 20 " + "0" * 128 + "\n")
+    with pytest.raises(AssertionError):
+        parse_script("err 0 3f r 2 1 1\n")
+    assert parse_script("err 0 3f r 2\nerr 0 3f w 3 4\nwatch r 40 7f\nwaitacc 2 100\n") == (4, 1)
     assert parse_script("# x\n\napbr 0 424e5401 ffffffff\nend\n") == (2, 1)
 
 

@@ -1,0 +1,237 @@
+#!/usr/bin/env python3
+"""Write the scenario script of a long top-level run whose vectors are too large for a script.
+
+Usage: long_case.py CASE.json OUTDIR   writes OUTDIR/NAME.script and NAME.script.params
+
+The testbench fills the source from a seed (the "fill" command) and compares the result of a
+round trip with the same seeded sequence ("checkfill"). Sampled outputs of the forward job are
+checked against direct evaluation of sum_i x[i] w^(ik), computed here in Python integers.
+
+A case is a JSON object:
+
+  build        lanes, log_onchip, field_w, optional modulus (hex)
+  config       memory behaviour [rd_latency, wr_latency, stall_pct, reorder, seed]
+  seed         seed of the source vector
+  log_n        size of the forward job
+  small_job    run an N=2 job first (default false)
+  inverse      run the inverse job in place and check the round trip (default false)
+  samples      number of sampled outputs (default 4, of which k = 0, 1 and N-1 come first)
+  perf         print the performance counters after the forward job (default false)
+  min_utilization  lane utilization of the forward job in percent, checked when given
+  wait_cycles  time-out of every wait
+"""
+
+import json
+import os
+import random
+import sys
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, HERE)
+
+import bnt_model as bm  # noqa: E402
+
+GOLDEN = 0x9E3779B97F4A7C15
+FULL_MASK = (1 << 512) - 1
+RING_BASE = 0x100000
+RING_SIZE = 4
+SMALL_SRC = 0x200000
+SMALL_DST = 0x201000
+BIG_SRC = 0x40000000
+BIG_DST = 0x80000000
+CHUNK = 1 << 16
+PERF_SCALE_OPS_LO = 0x078
+
+
+def splitmix(states):
+    mixed = states + np.uint64(GOLDEN)
+    mixed = (mixed ^ (mixed >> np.uint64(30))) * np.uint64(0xBF58476D1CE4E5B9)
+    mixed = (mixed ^ (mixed >> np.uint64(27))) * np.uint64(0x94D049BB133111EB)
+    return mixed ^ (mixed >> np.uint64(31))
+
+
+def seeded_elements(seed, first, count, fld):
+    """Elements first to first + count - 1 of the testbench's seeded sequence."""
+    index = np.arange(first, first + count, dtype=np.uint64) & np.uint64((1 << 30) - 1)
+    states = (np.uint64(seed) << np.uint64(32)) | (index[:, None] << np.uint64(2)) | np.arange(4, dtype=np.uint64)
+    with np.errstate(over="ignore"):
+        words = splitmix(states)
+    raw = words.astype("<u8").tobytes()
+    mask = (1 << fld.width) - 1
+    return [(int.from_bytes(raw[32 * i : 32 * i + 32], "little") & mask) % fld.p for i in range(count)]
+
+
+def evaluate(seed, n, fld, points):
+    """sum_i x[i] * point^i for every point, by Horner's rule from the top element down."""
+    p = fld.p
+    totals = [0] * len(points)
+    for first in range((n - 1) // CHUNK * CHUNK, -1, -CHUNK):
+        values = seeded_elements(seed, first, min(CHUNK, n - first), fld)
+        for position, point in enumerate(points):
+            total = totals[position]
+            for value in reversed(values):
+                total = (total * point + value) % p
+            totals[position] = total
+    return totals
+
+
+def beat_hex(value):
+    return "%0128x" % value
+
+
+class LongCase:
+    def __init__(self, case, name):
+        self.case = case
+        self.name = name
+        build = case["build"]
+        modulus = int(build["modulus"], 16) if "modulus" in build else bm.MODULI[build["field_w"]]
+        self.fld = bm.Field(build["field_w"], modulus)
+        self.lanes = build["lanes"]
+        self.log_onchip = build["log_onchip"]
+        self.max_log_n = min(24, self.fld.adicity, 3 * self.log_onchip - 6)
+        self.wait = case.get("wait_cycles", 400000)
+        self.lines = []
+        self.descriptors = []
+        self.mem = bm.Memory()
+
+    def emit(self, *tokens):
+        self.lines.append(" ".join(str(t) for t in tokens))
+
+    def slot_check(self, addr, value):
+        base = addr & ~(bm.BEAT_BYTES - 1)
+        shift = 8 * (addr - base)
+        self.emit("check", "%x" % base, beat_hex(value << shift), beat_hex(bm.SLOT_MASK << shift))
+
+    def descriptor(self, opcode, log_n, src, dst, layout):
+        n = 1 << log_n
+        w = self.fld.root_of_unity(n)
+        if opcode == bm.OP_INVERSE:
+            w = self.fld.inverse(w)
+        desc = bm.Descriptor(opcode=opcode, log_n=log_n, layout=layout, src=src, dst=dst,
+                             root=self.fld.to_mont(w))
+        self.descriptors.append(desc)
+        return desc, w
+
+    def run_job(self, label, desc):
+        index = len(self.descriptors) - 1
+        addr = RING_BASE + bm.DESC_BYTES * index
+        self.emit("apbw", "%x" % bm.REG_RING_HEAD, "%x" % (index + 1))
+        self.emit("cycles", "%s_queued" % label)
+        self.emit("statwait", index + 1, self.wait)
+        self.emit("cycles", "%s_done" % label)
+        self.emit("poll", "%x" % bm.REG_STATUS, "0", "1", self.wait)
+        self.emit("show", "%x" % bm.REG_LAST_STATUS, "%s_status" % label)
+        self.emit("apbr", "%x" % bm.REG_LAST_STATUS, "%x" % bm.DONE, "ffffffff")
+        desc.status = bm.DONE
+        image = int.from_bytes(desc.pack(), "little")
+        self.emit("check", "%x" % addr, beat_hex(image & FULL_MASK), beat_hex(FULL_MASK))
+        self.emit("check", "%x" % (addr + 64), beat_hex(image >> 512), beat_hex(FULL_MASK))
+
+    def generate(self):
+        case = self.case
+        fld = self.fld
+        seed = case["seed"]
+        log_n = case["log_n"]
+        n = 1 << log_n
+        length = bm.SLOT_BYTES * n
+        rng = random.Random(seed)
+
+        self.emit("config", *case["config"])
+        self.emit("region", "%x" % BIG_SRC, "%x" % length)
+        self.emit("region", "%x" % BIG_DST, "%x" % length)
+        self.emit("fill", "%x" % BIG_SRC, n, seed)
+        self.emit("# the seeded sequence agrees with the generator")
+        for index, value in zip(range(4), seeded_elements(seed, 0, 4, fld)):
+            self.slot_check(BIG_SRC + bm.SLOT_BYTES * index, value)
+        for index in (n // 2, n - 1):
+            self.slot_check(BIG_SRC + bm.SLOT_BYTES * index, seeded_elements(seed, index, 1, fld)[0])
+
+        caps = self.lanes | self.log_onchip << 8 | self.max_log_n << 16
+        self.emit("apbr", "%x" % bm.REG_CAPS, "%x" % caps, "ffffffff")
+        self.emit("apbw", "%x" % bm.REG_RING_BASE_LO, "%x" % (RING_BASE & 0xFFFFFFFF))
+        self.emit("apbw", "%x" % bm.REG_RING_BASE_HI, "%x" % (RING_BASE >> 32))
+        self.emit("apbw", "%x" % bm.REG_RING_SIZE, "%x" % RING_SIZE)
+        self.emit("apbw", "%x" % bm.REG_CTRL, "1")
+
+        if case.get("small_job"):
+            small = [rng.randrange(fld.p) for _ in range(2)]
+            self.mem.write_vector(SMALL_SRC, small)
+            desc, w = self.descriptor(bm.OP_FORWARD, 1, SMALL_SRC, SMALL_DST, 0)
+            self.run_job("small", desc)
+            for index, value in enumerate(bm.forward(fld, small, w)):
+                self.slot_check(SMALL_DST + bm.SLOT_BYTES * index, value)
+
+        desc, w = self.descriptor(bm.OP_FORWARD, log_n, BIG_SRC, BIG_DST, 1)
+        if case.get("perf"):
+            self.emit("apbw", "%x" % bm.REG_PERF_CTRL, "1")
+        self.run_job("forward", desc)
+        if case.get("perf"):
+            self.emit("show64", "%x" % bm.REG_PERF_CYCLES_LO, "perf_cycles")
+            self.emit("show64", "%x" % bm.REG_PERF_LANE_OPS_LO, "perf_lane_ops")
+            self.emit("show64", "%x" % PERF_SCALE_OPS_LO, "perf_scale_ops")
+        if "min_utilization" in case:
+            self.emit("utilization", case["min_utilization"])
+
+        count = case.get("samples", 4)
+        picks = [0, 1, n - 1][:count]
+        while len(picks) < count:
+            k = rng.randrange(n)
+            if k not in picks:
+                picks.append(k)
+        outputs = evaluate(seed, n, fld, [pow(w, k, fld.p) for k in picks])
+        self.emit("# sampled outputs, X[k] at element rev(k)")
+        for k, value in zip(picks, outputs):
+            self.slot_check(BIG_DST + bm.SLOT_BYTES * bm.bit_reverse(k, log_n), value)
+
+        if case.get("inverse"):
+            desc, _ = self.descriptor(bm.OP_INVERSE, log_n, BIG_DST, BIG_DST, 1)
+            self.run_job("inverse", desc)
+            self.emit("checkfill", "%x" % BIG_DST, n, seed)
+        self.emit("checkfill", "%x" % BIG_SRC, n, seed)
+        self.emit("end")
+
+    def preload(self):
+        lines = []
+        for index, desc in enumerate(self.descriptors):
+            desc.status = 0
+            self.mem.write_bytes(RING_BASE + bm.DESC_BYTES * index, desc.pack())
+        for base in sorted(self.mem.beats):
+            lines.append("mem %x %s" % (base, beat_hex(self.mem.beats[base])))
+        return lines
+
+    def script(self):
+        head = ["# %s" % self.name]
+        if "description" in self.case:
+            head.append("# " + self.case["description"])
+        body = self.lines
+        return "\n".join(head + body[:1] + self.preload() + body[1:]) + "\n"
+
+    def params(self):
+        build = self.case["build"]
+        return "LANES=%d\nLOG_ONCHIP=%d\nFIELD_W=%d\nMODULUS=256'h%064x\n" % (
+            build["lanes"], build["log_onchip"], build["field_w"], self.fld.p)
+
+
+def main(argv):
+    if len(argv) != 3:
+        sys.stderr.write(__doc__)
+        return 2
+    path, outdir = argv[1], argv[2]
+    name = os.path.splitext(os.path.basename(path))[0]
+    with open(path) as handle:
+        case = json.load(handle)
+    generator = LongCase(case, name)
+    generator.generate()
+    os.makedirs(outdir, exist_ok=True)
+    script_path = os.path.join(outdir, name + ".script")
+    with open(script_path, "w") as handle:
+        handle.write(generator.script())
+    with open(script_path + ".params", "w") as handle:
+        handle.write(generator.params())
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv))
