@@ -12,7 +12,8 @@ COVERAGE_CASES ?= sweep_w16_o6_l1 interrupt bad_root_w16 non_canonical_w16 \
   axi_write_error random_w16_o6_l2 high_address small_rings pointwise_w16_l4 \
   abort abort_moments reset_points disable_in_flight random_w32_o7_l4 \
   registers bad_desc axi_read_error enable_gate append_while_busy non_canonical bad_root \
-  roundtrip_w256 random_w256_o6_l1 queue_fetch_error queue_status_error
+  roundtrip_w256 random_w256_o6_l1 queue_fetch_error queue_status_error \
+  fs_o6_w16_l4 fs_non_canonical fs_ordering fse_column_error_w32 fse_abort_passes_w16
 
 COVERAGE_FLAGS := --coverage-line --coverage-user $(if $(filter 1,$(COVERAGE_TOGGLE)),--coverage-toggle)
 # Compile the model without optimization. The generated code of the 256-bit multiplier takes
