@@ -46,7 +46,7 @@ ASAP7_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 REQUIRED_TOOLS := $(SIM_TOOL) $(SYNTH_TOOL) $(VERILATOR) $(SLANG) $(PYTHON) $(CC)
 
 .PHONY: all check check-tools lint elab test test-model test-units test-mul test-top test-verilator \
-  synth synth-mul mutants clean
+  synth synth-mul synth-lane mutants clean
 
 all: lint elab test
 
@@ -124,7 +124,22 @@ test-twiddle-%:
 
 # address generator, scratchpad and lanes: lanes, width, scratchpad size
 AGEN_BUILDS := 1-16-6 2-32-6 4-16-6 4-256-5
-test-agen: $(addprefix test-agen-,$(AGEN_BUILDS))
+test-agen: $(addprefix test-agen-,$(AGEN_BUILDS)) test-agen-perf
+
+# schedule length of 2^12-element jobs with four lanes, in cycles above one group per cycle
+# plus the lane latency
+AGEN_PERF_SLACK := 16
+
+test-agen-perf:
+	mkdir -p $(BUILD)/agen/perf
+	$(PYTHON) dv/agen/agen_vectors.py --width 16 --modulus $(MUL_MODULUS_16) --log-n 12 --perf \
+	  --seed $(SEED) --out $(BUILD)/agen/perf/jobs.txt
+	$(call SIM_RUN,tb_agen,bnt_agen bnt_spad bnt_lane,$(SEED)) -F dv/agen/tb_agen.f \
+	  -GLANES=4 -GFIELD_W=16 -GLOG_ONCHIP=12 "-GMODULUS=256'h$(subst 0x,,$(MUL_MODULUS_16))" \
+	  +jobs=$(BUILD)/agen/perf/jobs.txt +seed=$(SEED) +perf_slack=$(AGEN_PERF_SLACK) \
+	  > $(BUILD)/agen/perf/sim.log 2>&1 || (tail -20 $(BUILD)/agen/perf/sim.log; false)
+	grep -E '^perf: ' $(BUILD)/agen/perf/sim.log
+	grep -E '^agen test passed: [1-9][0-9]* jobs' $(BUILD)/agen/perf/sim.log
 
 test-agen-%:
 	mkdir -p $(BUILD)/agen/$*
@@ -169,10 +184,14 @@ synth-mul: export SYNTH_TOP := bnt_mont_mul
 synth-mul: export SYNTH_FILES := $(BUILD)/synth/mont_mul.f
 synth-mul: export SYNTH_SDC := syn/bnt_mont_mul.sdc
 synth-mul: export SYNTH_OUT := $(BUILD)/synth/bnt_mont_mul
-synth synth-mul: export SYNTH_LIBS := $(ASAP7_SLOW_LIBS)
-synth synth-mul: export SYNTH_MACRO_LIBS := $(ASAP7_MACRO_LIBS)
-synth synth-mul: export SYNTH_DONT_USE := $(ASAP7_DONT_USE)
-synth synth-mul: export SYNTH_THREADS := $(JOBS)
+synth-lane: export SYNTH_TOP := bnt_lane
+synth-lane: export SYNTH_FILES := $(BUILD)/synth/lane.f
+synth-lane: export SYNTH_SDC := syn/bnt_lane.sdc
+synth-lane: export SYNTH_OUT := $(BUILD)/synth/bnt_lane
+synth synth-mul synth-lane: export SYNTH_LIBS := $(ASAP7_SLOW_LIBS)
+synth synth-mul synth-lane: export SYNTH_MACRO_LIBS := $(ASAP7_MACRO_LIBS)
+synth synth-mul synth-lane: export SYNTH_DONT_USE := $(ASAP7_DONT_USE)
+synth synth-mul synth-lane: export SYNTH_THREADS := $(JOBS)
 
 synth:
 	mkdir -p $(SYNTH_OUT)
@@ -183,8 +202,31 @@ synth-mul:
 	printf '%s\n' '$(CURDIR)/rtl/bnt_pkg.sv' '-F $(CURDIR)/rtl/mont_mul.f' > $(SYNTH_FILES)
 	$(SYNTH) 2>&1 | tee $(SYNTH_OUT)/synth.log; exit $${PIPESTATUS[0]}
 
+synth-lane:
+	mkdir -p $(SYNTH_OUT)
+	printf '%s\n' '$(CURDIR)/rtl/bnt_pkg.sv' '-F $(CURDIR)/rtl/mont_mul.f' \
+	  $(addprefix $(CURDIR)/rtl/lane/,bnt_lane_delay.sv bnt_lane_addsub.sv bnt_lane.sv) > $(SYNTH_FILES)
+	$(SYNTH) 2>&1 | tee $(SYNTH_OUT)/synth.log; exit $${PIPESTATUS[0]}
+
 mutants:
 	$(PYTHON) mutants/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS)
+
+# long runs, not part of check
+LONG_TIMEOUT ?= 259200
+LONG_RUN = $(PYTHON) dv/run_top.py --cases dv/tests/cases/long --out $(BUILD)/long --jobs 1 --seed $(SEED) \
+  --timeout $(LONG_TIMEOUT) --gen "$(PYTHON) dv/model/long_case.py {case} {out}" \
+  --build "$(TOP_SIM_BUILD)" --run "$(TOP_SIM_RUN)"
+
+.PHONY: test-long-2p24 test-long-2p24-w64 test-long-2p20-w256
+
+test-long-2p24:
+	$(LONG_RUN) --max-cycles 1000000000 --only long_2p24
+
+test-long-2p24-w64:
+	$(LONG_RUN) --max-cycles 1000000000 --only long_2p24_w64
+
+test-long-2p20-w256:
+	$(LONG_RUN) --max-cycles 100000000 --only long_2p20_w256
 
 clean:
 	rm -rf $(BUILD)
