@@ -40,6 +40,10 @@ UNITS = {
     "seq": ("control", ["rtl/seq/*.sv"], "test-top", ("bnt_top", TOP_FILES)),
     "agen": ("control", ["rtl/agen/*.sv"], "test-agen", ("bnt_top", TOP_FILES)),
     "dma": ("control", ["rtl/dma/*.sv"], "test-dma", ("bnt_top", TOP_FILES)),
+    "fourstep": ("control", ["rtl/seq/bnt_seq_fourstep.sv"], "case:fs_o6_w16_l4",
+                 ("bnt_top", TOP_FILES)),
+    "stream": ("datapath", ["rtl/twiddle/bnt_twiddle_stream.sv"], "test-twiddle",
+               ("bnt_top", TOP_FILES)),
 }
 
 # lines that belong to declarations, assertions or simulation only
