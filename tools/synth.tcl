@@ -1,4 +1,4 @@
-# gatesyn script for `make synth` and `make synth-mul`; settings come from the
+# gatesyn script for `make synth`, `make synth-mul` and `make synth-lane`; settings come from the
 # environment that tools.mk exports
 
 proc env_or {name default} {
