@@ -11,7 +11,7 @@ package bnt_pkg;
   localparam int unsigned LOG_N_W = 5;
 
   // pipeline latencies, identical at every field width
-  localparam int unsigned MUL_LATENCY = 27;
+  localparam int unsigned MUL_LATENCY = 34;
   localparam int unsigned LANE_LATENCY = MUL_LATENCY + 15;
   localparam int unsigned SPAD_RD_LATENCY = 2;
   localparam int unsigned TW_RD_LATENCY = 2;
@@ -311,7 +311,7 @@ package bnt_pkg;
   // multiplier constants
 
   localparam int unsigned MUL_TREE_LEVELS_PER_STAGE = 4;
-  localparam int unsigned MUL_ADD_W = 136;
+  localparam int unsigned MUL_ADD_W = 64;
   // Synthesis builds adds that nearly fit a stage as ripple chains, so the karatsuba half
   // sums and the leaf products are cut into chunks of at most this many bits.
   localparam int unsigned MUL_LEAF_ADD_W = 48;

@@ -5,7 +5,7 @@ full
 [options]
 mode bmc
 reduce: depth 8
-full: depth 30
+full: depth 37
 
 [engines]
 smtbmc bitwuzla
