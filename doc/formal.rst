@@ -110,13 +110,13 @@ reset, the reset cycle included.
        ``seq_tw_factors``
    * - output bound ``o_c < MODULUS``
      - ``bnt_mont_mul``, ``FIELD_W`` 16, ``MODULUS`` 0x3001
-     - bounded, depth 30, not closed
+     - bounded, depth 37, not closed
      - smtbmc bitwuzla
      - ``mul_bound``
    * - identity ``o_c * 2^16 == a * b mod MODULUS`` and the output valid
        ``MUL_LATENCY`` cycles after the input valid
      - ``bnt_mont_mul``, ``FIELD_W`` 16
-     - bounded, depth 30, not closed
+     - bounded, depth 37, not closed
      - smtbmc bitwuzla
      - ``mul_identity``, ``mul_latency``
    * - reduction stage alone
@@ -125,7 +125,7 @@ reset, the reset cycle included.
      - smtbmc bitwuzla
      - none
 
-The multiplier depth of 30 is ``MUL_LATENCY`` plus three, so operands
+The multiplier depth of 37 is ``MUL_LATENCY`` plus three, so operands
 entering in the first cycles after reset reach the output inside the bound.
 That proof has not closed yet (see known issues).
 In the command queue harness a fourth job in flight first becomes possible
@@ -243,8 +243,8 @@ Known issues
   cycles, steps up to 23 passed in under a minute, but step 24, the first
   with a valid output, was still undecided after 19 minutes in a
   stand-alone run, because the solver has to show that the Karatsuba
-  product equals the product. The latency is now 27 and the first valid
-  output comes at step 28, which has not been run stand-alone. The task is
+  product equals the product. The latency is now 34 and the first valid
+  output comes at step 35, which has not been run stand-alone. The task is
   listed in ``FORMAL_KNOWN``, so ``make formal`` reports it as a known
   failure. The reduction stage alone (``mul.reduce``) passes, and the
   multiplier's twins pass in simulation.
