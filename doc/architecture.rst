@@ -134,7 +134,7 @@ entries. From the fifth round on a round holds at least ``MUL_LATENCY``
 independent products, so the multiplier takes one product per cycle. The
 smaller tables are copies of every 2^k-th entry of the largest one,
 multiplied by the Montgomery form of 1 so that every write comes from the
-multiplier. The tables of a 2^12-point job take 4,269 cycles (measured by
+multiplier. The tables of a 2^12-point job take 4,352 cycles (measured by
 ``make test-twiddle``). Entry ``e``
 is placed in bank ``{e[2]^e[1], e[2]^e[0]}``. The lanes of an issue group
 then read distinct banks, or the same entry, which is read once and
@@ -156,22 +156,102 @@ correct form.
 Each leaf tile resolves its own product with a carry-propagate add before
 the 125 signed leaf terms are recombined in one compressor tree, which
 halves the rows of that tree. A pipeline stage holds four levels of 3:2
-compressors or one carry-propagate add of up to 136 bits, built as a
-Kogge-Stone prefix adder because synthesis otherwise chains the carries.
-The latency is 23 cycles at every field width, and narrow builds pad
-their output to it.
+compressors or one carry-propagate add of up to 64 bits, built as a
+Kogge-Stone prefix adder. The Karatsuba half sums and the leaf product adds
+take chunks of at most 48 bits a stage. Synthesis trades the spare time of
+a prefix adder for area and builds adds that nearly fill a stage as carry
+chains, which is why the chunks are this short. The latency is 34 cycles at
+every field width, and narrow builds pad their output to it.
+
+The lane registers its operands from the scratchpad, and its modular add
+and subtract run in six chunks of about 43 bits with a final select stage.
+A lane takes 49 cycles from operands to results (``LANE_LATENCY``).
 
 Four-step transforms
 --------------------
 
-The four-step path is not part of this build, which rejects larger jobs as
-bad descriptors (see the known issues in the README). Its plan is as
-follows. Transforms above 2^LOG_ONCHIP points run in passes through memory: column
-passes on 256-byte tiles of eight columns, an inter-pass twiddle scale,
-and a row pass. Tables are built per pass. In the pass that applies the
-column coset factors, the stage-table buffer holds only that pass's stage
-tables and the coset table, which fits for every size up to 2^24. The
-natural-order layout is produced by a bit-reversal pass that exchanges
-groups of whole tiles through the scratchpad. A four-step or multi-chunk
-pointwise job whose source partially overlaps its destination is a bad
-descriptor, because later batches would read data already overwritten.
+A transform above 2^LOG_ONCHIP points runs in passes through memory. With
+C = LOG_ONCHIP - 3, the element index is split into axes. A job of up to
+2^(2 x LOG_ONCHIP - 3) points has two passes, a column axis of 2^C
+elements at a stride of N / 2^C and a row axis of N / 2^C contiguous
+elements. A larger job has three, two column axes of 2^C elements at
+strides N / 2^C and N / 2^(2C), and rows of N / 2^(2C) elements. Rows are
+never longer than 2^LOG_ONCHIP and never shorter than 16 elements.
+
+A forward job runs the axes in order, each pass with DIF, so every pass
+takes natural input and leaves its axis bit-reversed. The result is
+X[k] at element rev(k), which is layout 1. An inverse job runs the axes
+in reverse order, each pass with DIT, which is the transpose of the
+forward job. No pass permutes addresses in the scratchpad. The first
+pass reads the source and writes the destination, and the later passes
+read and write the destination in place. A pass starts only when every
+write of the previous pass has its B response.
+
+Every pass has N / 2^LOG_ONCHIP batches of one buffer each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pass
+     - Batch
+     - Memory transfer
+     - Scratchpad address
+   * - column, stride 2^s
+     - eight adjacent columns, 2^C elements each
+     - 2^C bursts of four beats (256 bytes), one per row, at a pitch of
+       2^s elements
+     - element j of row r at (j << C) | r
+   * - row
+     - 2^LOG_ONCHIP / row length whole rows
+     - one linear block of 2^LOG_ONCHIP elements
+     - the offset in the block
+
+The lanes run the stages of the axis transform on every transform of the
+buffer (``log_m`` stages on 2^(LOG_ONCHIP - log_m) transforms), with the
+stage tables of the axis root w^(N / 2^log_m). The twiddle unit squares
+the job root down to that root before it builds the tables, so the root
+check of every pass compares w^(N/2) with -1.
+
+The inter-pass twiddles are applied in the column passes, after the stages
+of a forward job (post-scale) and before the stages of an inverse job
+(pre-scale). The factor of scratchpad address {t, e} (t the column in the
+batch, e the row) in batch b of a column pass at stride 2^s is
+
+   f = F x W^((J0 + t) x rev(e)),   J0 = 8 x (b mod 2^(s-3)),
+
+with W = w for the first axis and W = w^(2^C) for the second axis of a
+three-pass job, and rev over C bits. F is the Montgomery form of N^-1 in
+the first-axis pass of an inverse job and one otherwise, so N^-1 is
+applied once. Row passes carry no scale.
+
+The two scratchpad buffers alternate between batches. A batch loads as
+soon as its buffer has been read by the store of the batch two before,
+computes when its load and the pass's stage tables are done, and stores
+when its compute is done, so the load of batch b+1 and the store of batch
+b-1 run under the compute of batch b. The stage tables of the next pass
+are built once the last compute of the current pass has finished.
+
+The twiddle unit generates the factor table of batch b+1 while batch b
+computes. The stage tables sit in one twiddle buffer and the factor table
+in the other. The table of a batch is written only after the address
+generator has reported that the scale pass of the previous batch has read
+the whole table, and a scale pass starts only when the twiddle unit
+reports its table complete. Each table holds eight transforms of 2^C
+entries. Their roots W^(J0 + t) step by W^8 from batch to batch and are
+reset to W^t where J0 returns to zero. Each transform's entries come from a
+doubling ladder, with the rounds of the eight transforms interleaved so
+that the multiplier issues one product per cycle.
+
+A four-step job runs alone and owns both scratchpad buffers and both
+twiddle buffers. A bad root ends it before any compute or store. A
+non-canonical element in the first pass stops computes and stores, and the
+rest of the source is read through the check alone, so the lowest index of
+the whole source is reported. An AXI error or an abort stops the issue of
+new transfers, lets the compute in progress finish, cancels the factor
+stream and waits for every outstanding transfer before the job ends.
+
+This build runs layout 1 without coset above 2^LOG_ONCHIP points and no
+multi-chunk pointwise jobs, which are bad descriptors. The bit-reversal
+pass of whole tiles that would give layout 0, the per-pass coset tables
+and the chunked pointwise job are not built (see the known issues in the
+README).

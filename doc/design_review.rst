@@ -1,8 +1,8 @@
 Design review
 =============
 
-The plan was reviewed twice by readers who had only the requirements and
-the plan. Each finding below is a concrete case that broke the plan, with
+The plan was reviewed three times by readers who had only the
+requirements and the plan, the third time for the four-step path. Each finding below is a concrete case that broke the plan, with
 the fix that the design carries and the test or run that covers it. Test
 names are cases in ``dv/tests/cases`` run by ``make test``, unless a make
 target is named. A finding marked open is also in the known issues of the
@@ -44,11 +44,15 @@ First review
        inverse coset job.
      - wrong result
      - Each twiddle buffer has an owner. A coset job holds both buffers
-       until it ends, and the next build waits. The four-step interlock is
-       not built.
+       until it ends, and the next build waits. In a four-step pass the
+       twiddle unit writes a batch's factor table only after the address
+       generator reports the previous table used, and a scale pass waits
+       until the table is complete.
      - ``roundtrip_w256``, ``coset_mix_w64_l4``, ``coset_mix_w16_l1``
-       (coset, inverse coset and plain jobs back to back); the four-step
-       part is open
+       (coset, inverse coset and plain jobs back to back); ``fs_full_2p13``,
+       ``fs_full_2p16``, ``fs_o5_w32_l2``, ``fs_o8_w32_l1``,
+       ``fs_perf_2p20``; ``make test-twiddle`` (a late use of a table) and
+       ``make test-agen`` (a late ready)
    * - R4
      - Table seeds built by dependent multiplications cost a multiplier
        latency per seed.
@@ -56,7 +60,7 @@ First review
      - The twiddle unit builds every table with a doubling ladder whose
        rounds are independent products, one per cycle from the fifth round
        on.
-     - ``make test-twiddle`` measures 4,269 cycles for the tables of a
+     - ``make test-twiddle`` measures 4,352 cycles for the tables of a
        2^12-point job
    * - R5
      - A write error on the last burst of job k while an in-place job k+1
@@ -85,16 +89,18 @@ First review
      - In a large job the lowest offending element was not in the first
        batch, and the wrong index was reported.
      - wrong status
-     - The index is the lowest over the whole source.
-     - ``non_canonical``, ``non_canonical_spread`` for resident jobs; the
-       four-step path is open
+     - The index is the lowest over the whole source. A four-step job reads
+       the rest of its first pass through the check alone.
+     - ``non_canonical``, ``non_canonical_spread`` for resident jobs;
+       ``fs_non_canonical`` (a later tile holds the lower index, and the
+       last index)
    * - R9
      - An inverse coset 2^20-point job needed about 8,192 twiddle products
        per 6,656-cycle batch.
      - missed target
      - The coset factor is folded into the inter-pass factor and a column
        table.
-     - open, the four-step path is not built
+     - open, four-step coset jobs are bad descriptors in this build
    * - R10
      - A lone 2^12-point job takes well over 7,000 cycles, because its data
        crosses the bus twice.
@@ -116,13 +122,18 @@ First review
      - protocol violation, minor
      - Four-step jobs need 256-byte alignment, and every burst is split at
        4 KiB.
-     - the memory model's 4 KiB assertion in every case; the four-step rule
-       is open
+     - ``fs_bad_desc`` (64-byte aligned four-step jobs are bad
+       descriptors); ``make test-dma`` (tile bursts and the 4 KiB rule); the
+       memory model's 4 KiB assertion in every case
    * - R13
      - A 2^24-point job is about 60 million cycles.
      - test cost
-     - A long simulation target outside the per-landing run.
-     - open, the four-step path is not built
+     - A long simulation target outside the per-landing run. The same
+       three-pass sequencing runs in the per-landing run on small
+       scratchpads.
+     - ``make test-long-2p24``, ``make test-long-2p24-w64`` (see the README
+       for what has been run); ``fs_o4_w16_l1``, ``fs_o5_w32_l2``,
+       ``fs_o6_w16_l4``, ``fs_o8_w32_l1`` (three-pass jobs)
 
 Second review
 -------------
@@ -142,7 +153,8 @@ Second review
      - missing feature
      - The specification accepts both layouts for every size. The plan adds
        a bit-reversal pass that exchanges groups of whole tiles.
-     - open, the four-step path is not built
+     - open, four-step jobs with layout 0 are bad descriptors in this build
+       (``fs_bad_desc``)
    * - S2
      - Two jobs rejected for non-canonical input each kept a twiddle buffer,
        and a third job waited forever.
@@ -165,15 +177,15 @@ Second review
      - wrong result
      - Tables are built per pass, and the pass that applies the column
        coset factors holds only its own stage tables and the coset table.
-     - open, the four-step path is not built
+     - open, four-step coset jobs are bad descriptors in this build
    * - S5
      - A large job whose destination started 1,024 bytes after its source
        read its own results and reported done.
      - wrong result
      - A job above 2^LOG_ONCHIP elements whose source partly overlaps its
        destination is a bad descriptor.
-     - open, such jobs are bad descriptors in this build for their size
-       alone
+     - ``fs_bad_desc`` (three partial overlaps are bad descriptors with
+       the destination untouched, and equal start addresses run in place)
    * - S6
      - Two N=2 jobs to one destination: the later job's write could land
        first.
@@ -183,4 +195,85 @@ Second review
        takes one store at a time and ends it only when every response is
        in, which orders such writes by itself. A probe that removed the
        sequencer's check therefore passed every case.
-     - ``mixed_stream``, ``same_dst_order``
+     - ``mixed_stream``, ``same_dst_order``. Writes of one pass and reads
+       of the next meet on the destination of a four-step job, and a pass
+       starts only when every write of the previous pass has its response
+       (``fs_full_2p13``, ``fs_o6_w16_l4``, ``fs_ordering``)
+
+Third review
+------------
+
+The third review took the four-step plan of the architecture, with its
+pass plan, tile geometry, factor formula and interlocks. It checked the
+index algebra with a model of the tile mapping, the factor tables and the
+ladder for two- and three-pass jobs from LOG_ONCHIP 4 to 12, and found it
+sound (forward results at rev(k), exact round trips, N^-1 applied once).
+The faults it showed are below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 10 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - T1
+     - A 2^13-point forward job with a non-canonical element in its second
+       batch, or with a root whose half power is 1, left the factor stream
+       open, and the next job's table request waited forever.
+     - hang
+     - The sequencer cancels the stream on every end other than done, and
+       the twiddle unit starts no stream after a failed root check.
+     - ``fs_non_canonical``, ``fs_bad_root`` (each followed by jobs that
+       complete); ``make test-twiddle`` (a stream request with a bad root)
+   * - T2
+     - A read error on the first source burst of a job with a bad root
+       returned before the root check and was reported as an AXI error.
+     - wrong status
+     - The job ends only after the first pass's root check has reported,
+       and the outcome then follows the priority of the specification.
+     - ``fs_bad_root`` (bad root over a non-canonical source); a bad root
+       together with a read error has no case
+   * - T3
+     - After a non-canonical element in the first batch the source loads
+       waited for stores that were never issued, or a load could overwrite
+       a buffer whose compute was still running.
+     - hang, data corruption
+     - After a non-canonical element a buffer is free once its own load,
+       compute and store reads are over, without waiting for a store.
+     - ``fs_non_canonical`` (offending elements in the first and in later
+       batches at two- and three-pass sizes)
+   * - T4
+     - A cancel raised while the address generator waited for factors of
+       an issued compute left that compute, and the drain, waiting forever.
+     - hang
+     - The stream is cancelled only after every issued compute has ended.
+     - ``fse_column_error_w32``, ``fse_row_error_w16``,
+       ``fse_abort_passes_w16``; assertion ``a_cancel_after_compute``
+   * - T5
+     - The factor table of a column batch takes longer than the batch's
+       stages with four lanes below LOG_ONCHIP 12 (2,148 against 2,048
+       cycles at LOG_ONCHIP 11).
+     - missed throughput, no target
+     - None. The utilization target is set at LOG_ONCHIP 12, where a table
+       takes 4,269 cycles against 4,608. Smaller builds run with the lanes
+       waiting for factors, which the README lists.
+     - ``make test-twiddle`` (cycles per table)
+   * - T6
+     - Counting butterflies only, a 2^20-point forward job can reach at most
+       about 90.6%, and falls below 85% if every stage boundary costs more
+       than about 35 idle cycles.
+     - target risk
+     - The address generator runs stage boundaries without bubbles where no
+       result is in flight.
+     - ``make test-agen`` (5 cycles over the ideal schedule),
+       ``fs_perf_2p20`` and ``make test-long-2p20-w256`` (utilization)
+   * - T7
+     - A cancelled table build that still reported done could leave a stale
+       root-check result for the next job.
+     - wrong status
+     - A cancelled build reports no done.
+     - ``make test-twiddle`` (cancels during the build, then a normal
+       request)

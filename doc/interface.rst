@@ -691,7 +691,9 @@ eight adjacent elements (256 bytes, one four-beat burst) of every row at
 the row pitch, and row passes move whole rows.
 
 A four-step transform runs alone. It starts when every earlier job has
-completed, and the next job starts when it has completed.
+ended and every data write of those jobs has its B response, and the next
+job starts only when the four-step transform has ended in the same way.
+Status writes may still be outstanding at these points.
 
 This build runs four-step transforms with LAYOUT 1 and COSET 0 only. A
 transform above 2^LOG_ONCHIP points with LAYOUT 0 or COSET 1, and a

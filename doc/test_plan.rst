@@ -101,6 +101,42 @@ Section names refer to the interface specification.
    * - Job period of back-to-back 2^12-point jobs at four lanes
      - Performance
      - ``perf_l4_o12``
+   * - Four-step forward and inverse transforms and round trips at the
+       first four-step size, two-pass and three-pass sizes and
+       ``CAPS.MAX_LOG_N``, ``LOG_ONCHIP`` 4, 5, 6, 8 and 12, lanes 1, 2 and
+       4, and a size above ``MAX_LOG_N``
+     - Transform sizes and layouts
+     - ``fs_o4_w16_l1``, ``fs_o5_w32_l2``, ``fs_o6_w16_l4``,
+       ``fs_o8_w16_l4``, ``fs_o8_w32_l1``, ``fs_full_2p13``,
+       ``fs_full_2p16``
+   * - Four-step bad descriptors (layout 0, coset, large pointwise,
+       alignment, partial overlap) and equal start addresses in place
+     - Job outcomes
+     - ``fs_bad_desc``
+   * - A four-step job between resident jobs that produce its source and
+       read its destination
+     - Ordering between jobs, Transform sizes and layouts
+     - ``fs_ordering``
+   * - Non-canonical input of a four-step job at the last index and in
+       several batches, and a bad root at a four-step size
+     - Job outcomes, Transform sizes and layouts
+     - ``fs_non_canonical``, ``fs_bad_root``
+   * - Read and write errors in column and row passes, each followed by
+       jobs of other sizes
+     - Job outcomes, Transform sizes and layouts
+     - ``fse_row_error_w16``, ``fse_column_error_w32``,
+       ``fse_row_error_w256_o12``
+   * - Abort in the first, middle and last pass, then a new job
+     - Abort and queue errors
+     - ``fse_abort_passes_w16``
+   * - Reset in the middle of a four-step job and an access in the first
+       cycle after reset
+     - Reset
+     - ``fse_reset_w32``
+   * - Lane utilization of a 2^20-point four-step job at four lanes
+     - Performance
+     - ``fs_perf_2p20`` (at a field width of 32 bits), ``make
+       test-long-2p20-w256``
 
 Every case sets the memory's read and write latency, its stall rate and
 reordering across IDs on its first script line, so backpressure and
@@ -351,8 +387,11 @@ Uncovered code
 Gaps
 ----
 
-- Four-step transforms (above 2^LOG_ONCHIP points) have no case, because
-  the current build rejects them as bad descriptors.
+- Four-step transforms with layout 0 or coset, and pointwise jobs above
+  2^LOG_ONCHIP elements, are tested only as bad descriptors, because this
+  build does not run them.
+- A bad root together with a read error in the same four-step job has no
+  case.
 - No case has a descriptor fetch with different responses on its two
   beats.
 - The block never stalls read data, so ``o_axi_rready`` low is not tested.
