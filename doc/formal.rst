@@ -239,6 +239,11 @@ project.
 Known issues
 ------------
 
+* The sequencer harness hands the sequencer resident jobs only, so the
+  four-step controller inside ``bnt_seq`` has no proof. Its ordering and
+  buffer rules are checked by the assertions of ``bnt_seq_fourstep`` in
+  every top-level case.
+
 * The multiplier proof (``mul.full``) does not close. At a latency of 23
   cycles, steps up to 23 passed in under a minute, but step 24, the first
   with a valid output, was still undecided after 19 minutes in a

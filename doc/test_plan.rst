@@ -292,8 +292,9 @@ Results
 ~~~~~~~
 
 The figures below were measured by ``make coverage`` with the case list
-in ``dv/coverage/coverage.mk``: 25 cases over nine builds, all passing,
-in 4 minutes 19 seconds on 8 cores. Files with no points are omitted.
+in ``dv/coverage/coverage.mk``: 30 cases over eleven builds, all passing,
+as part of a ``make check`` run in a clean clone. Files with no points are
+omitted.
 
 .. list-table::
    :header-rows: 1
@@ -302,13 +303,13 @@ in 4 minutes 19 seconds on 8 cores. Files with no points are omitted.
      - Lines
      - Branches
    * - ``agen/bnt_agen.sv``
-     - 208/208
-     - 69/69
+     - 219/219
+     - 77/77
    * - ``bnt_pkg.sv``
      - 27/27
      - 4/4
    * - ``cmdq/bnt_cmd_queue.sv``
-     - 173/175
+     - 180/182
      - 91/93
    * - ``common/bnt_fifo.sv``
      - 11/11
@@ -317,35 +318,44 @@ in 4 minutes 19 seconds on 8 cores. Files with no points are omitted.
      - 4/4
      - 4/4
    * - ``csr/bnt_csr.sv``
-     - 108/108
-     - 56/56
+     - 104/106
+     - 56/58
+   * - ``csr/bnt_perf_counter.sv``
+     - 9/9
+     - 2/2
    * - ``dma/bnt_dma_rd.sv``
-     - 182/184
-     - 65/66
+     - 202/204
+     - 70/71
    * - ``dma/bnt_dma_wr.sv``
-     - 128/128
-     - 52/52
+     - 140/140
+     - 53/53
    * - ``lane/*``
-     - 50/50
-     - 14/14
+     - 57/57
+     - 16/16
    * - ``mul/*``
-     - 26/26
+     - 23/23
      - 4/4
    * - ``seq/bnt_seq.sv``
-     - 270/270
-     - 146/146
+     - 299/299
+     - 161/161
+   * - ``seq/bnt_seq_fourstep.sv``
+     - 260/265
+     - 124/128
    * - ``spad/bnt_spad.sv``
      - 54/54
      - 8/8
    * - ``twiddle/bnt_twiddle.sv``
-     - 212/229
-     - 85/94
+     - 246/254
+     - 107/112
    * - ``twiddle/bnt_twiddle_ram.sv``
      - 49/49
      - 8/8
+   * - ``twiddle/bnt_twiddle_stream.sv``
+     - 171/174
+     - 68/70
    * - total
-     - 1502/1523 (98.6%)
-     - 618/630 (98.1%)
+     - 2055/2077 (98.9%)
+     - 865/881 (98.2%)
 
 Every cover point bin was hit except the known miss ``stall rready``.
 Toggle coverage was measured once, on one build (``LANES=1``,
@@ -363,26 +373,43 @@ Uncovered code
    * - Lines
      - Code
      - Reason
-   * - ``bnt_cmd_queue.sv`` 183
+   * - ``bnt_cmd_queue.sv`` 199
      - default arm of the descriptor hold state
      - every state has its own arm
-   * - ``bnt_cmd_queue.sv`` 416
+   * - ``bnt_cmd_queue.sv`` 435
      - ``QERR_INFO.RESP`` taken from an earlier beat
      - needs a descriptor fetch whose first beat has an error response and
        whose last beat is OKAY, which the testbench memory cannot produce
        because it gives one response to a whole burst
-   * - ``bnt_dma_rd.sv`` 198 to 199
+   * - ``bnt_csr.sv`` 162 to 163
+     - reads of ``PERF_SCALE_OPS``
+     - read by ``fs_perf_2p20`` and the long runs, which are not in the
+       coverage list
+   * - ``bnt_dma_rd.sv`` 211 to 212
      - the read address generator stopped before the end of a load
      - no case ends a load while its read addresses are still being
        issued, for example an abort during the load of a 2^LOG_ONCHIP-point
        job with frequent ``i_axi_arready`` stalls
-   * - ``bnt_twiddle.sv`` 206 to 208, 229 to 230, 237 to 246, 350
-     - root squaring and factor set-up for N above 2^LOG_ONCHIP
-     - ``CAPS.MAX_LOG_N`` does not exceed ``LOG_ONCHIP`` in the current
-       build, which accepts resident sizes only
-   * - ``bnt_twiddle.sv`` 439
-     - default arm of the operand select
-     - every operand code has its own arm
+   * - ``bnt_seq_fourstep.sv`` 260 to 261, 484
+     - a bad root of a four-step job
+     - ``fs_bad_root`` covers it but is not in the coverage list
+   * - ``bnt_seq_fourstep.sv`` 180, 322
+     - a constant branch of the axis length function, and the default arm
+       of the job state
+     - every state has its own arm
+   * - ``bnt_twiddle.sv`` 229 to 231, 397, 403
+     - root squaring for a table request above 2^LOG_ONCHIP entries, and a
+       cancel in two build states
+     - the sequencer never requests a table above 2^LOG_ONCHIP entries,
+       because four-step passes square their root down with
+       ``pre_squares``, so the first is unreachable in the block; the
+       cancels are covered by ``make test-twiddle`` only
+   * - ``bnt_twiddle.sv`` 389 to 390, 495
+     - default arms of the build state and of the operand select
+     - every state and operand code has its own arm
+   * - ``bnt_twiddle_stream.sv`` 276 to 277, 360
+     - default arms of the stream state and of the operand select
+     - every state and operand code has its own arm
 
 Gaps
 ----
