@@ -73,15 +73,16 @@ SIZE_BUILDS = [
     ("fs_o8_w16_l4", build(4, 8, 16), [9, 12], [10, 5, 25, 1, 205]),
 ]
 
-for name, spec, sizes, config in SIZE_BUILDS:
+def size_case(name, spec, sizes, config, values=None):
     limit = max_log_n(spec)
     buffers = Buffers()
     steps = [{"op": "apbr", "offset": "4", "comment": "CAPS with MAX_LOG_N %d" % limit}]
     equal = []
     for log_n in sizes:
         n = 1 << log_n
-        source = buffers.add("x%d" % log_n, n, "random")
-        spectrum_source = buffers.add("y%d" % log_n, n, "random")
+        placed = [[index if index >= 0 else n + index, value] for index, value in values] if values else None
+        source = buffers.add("x%d" % log_n, n, "random", placed)
+        spectrum_source = buffers.add("y%d" % log_n, n, "random", placed)
         spectrum = buffers.add("f%d" % log_n, n)
         back = buffers.add("r%d" % log_n, n)
         inverse = buffers.add("i%d" % log_n, n)
@@ -96,10 +97,30 @@ for name, spec, sizes, config in SIZE_BUILDS:
     description = ("four-step transforms of 2^%s points (two passes up to 2^%d, MAX_LOG_N %d): a forward job, the "
                    "inverse of its result and an inverse of other data at each size, then a job above MAX_LOG_N"
                    % (", 2^".join(str(s) for s in sizes), 2 * spec["log_onchip"] - 3, limit))
+    if values:
+        description += "; both sources hold %s" % ", ".join("%s at %d" % (value, index) for index, value in values)
     budget = cycle_budget(spec, sizes, 3)
     write(name, {"description": description, "build": spec, "seed": config[4], "config": config, "ring": RING,
                  "wait_cycles": budget, "max_cycles": max(2000000, 2 * budget),
                  "buffers": buffers.table, "steps": steps, "expect_equal": equal})
+
+
+for name, spec, sizes, config in SIZE_BUILDS:
+    size_case(name, spec, sizes, config)
+
+# LOG_ONCHIP 7, 9, 10 and 11 at small fields; the 16-bit prime has two-adicity 12, which caps MAX_LOG_N
+OPERANDS = [(0, "zero"), (1, "one"), (2, "pm1"), (-2, "zero"), (-1, "pm1")]
+SWEEP_BUILDS = [
+    ("fs_o7_w16_l4", build(4, 7, 16), [8, 11, 12], [150, 20, 20, 1, 271], None),
+    ("fs_o9_w64_l2", build(2, 9, 64), [10, 15, 16], [100, 20, 20, 1, 272], OPERANDS),
+    ("fs_o10_w32_l1", build(1, 10, 32), [11, 14], [60, 20, 15, 1, 273], None),
+    ("fs_o11_w16_l2", build(2, 11, 16), [12], [150, 30, 20, 1, 274], None),
+    ("fs_o11_w64_l4", build(4, 11, 64), [12, 13], [150, 20, 20, 1, 275], OPERANDS),
+    ("fs_o10_w32_l4_3p", build(4, 10, 32), [18], [150, 20, 20, 1, 276], None),
+]
+
+for name, spec, sizes, config, values in SWEEP_BUILDS:
+    size_case(name, spec, sizes, config, values)
 
 # full build
 for log_n, config in ((13, [150, 20, 20, 1, 211]), (16, [150, 20, 20, 1, 212])):
@@ -241,6 +262,27 @@ write("fs_bad_root", {
     "buffers": buffers.table,
     "steps": [{"op": "jobs", "jobs": jobs[:4]}, {"op": "jobs", "jobs": jobs[4:]},
               {"op": "jobs", "jobs": [job("forward", 8, "a", "d%d" % (len(roots) + 1), root_power=3)]}]})
+
+# bad root with a read error on the first source beat
+spec = build(4, 7, 16)
+buffers = Buffers()
+buffers.add("a", 256, "random")
+for index in range(4):
+    buffers.add("d%d" % index, 256)
+write("fs_bad_root_read_error", {
+    "description": "four-step jobs with a bad root whose source returns SLVERR on its first beat end as BAD_ROOT "
+                   "with the destination untouched and ERR_ADDR 0, and the same job with a good root then ends as "
+                   "AXI_ERROR; after the error is cleared the job completes and its inverse returns the source",
+    "build": spec, "seed": 281, "config": [150, 20, 20, 1, 281], "ring": RING, "wait_cycles": 400000,
+    "buffers": buffers.table,
+    "steps": [
+        {"op": "err", "buffer": "a", "element": 0, "kind": "r", "resp": 2},
+        {"op": "jobs", "jobs": [job("forward", 8, "a", "d0", "BAD_ROOT", root="half")]},
+        {"op": "jobs", "jobs": [job("inverse", 8, "a", "d1", "BAD_ROOT", root="plus_p"),
+                                job("forward", 8, "a", "d1", "AXI_ERROR")]},
+        {"op": "errclear"},
+        {"op": "jobs", "jobs": [job("forward", 8, "a", "d2"), job("inverse", 8, "d2", "d3")]}],
+    "expect_equal": [["a", "d3"]]})
 
 # performance of one 2^20-point job
 spec = dict(build(4, 12, 32), modulus="7f000001")
