@@ -234,8 +234,9 @@ The faults it showed are below.
      - wrong status
      - The job ends only after the first pass's root check has reported,
        and the outcome then follows the priority of the specification.
-     - ``fs_bad_root`` (bad root over a non-canonical source); a bad root
-       together with a read error has no case
+     - ``fs_bad_root`` (bad root over a non-canonical source),
+       ``fs_bad_root_read_error`` (bad root and a read error on the first
+       source burst)
    * - T3
      - After a non-canonical element in the first batch the source loads
        waited for stores that were never issued, or a load could overwrite

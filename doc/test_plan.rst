@@ -109,6 +109,13 @@ Section names refer to the interface specification.
      - ``fs_o4_w16_l1``, ``fs_o5_w32_l2``, ``fs_o6_w16_l4``,
        ``fs_o8_w16_l4``, ``fs_o8_w32_l1``, ``fs_full_2p13``,
        ``fs_full_2p16``
+   * - The four-step path at every ``LOG_ONCHIP`` from 7 to 11, at field
+       widths of 16, 32 and 64 bits with operands 0, 1 and p-1, and at a
+       two-adicity below 3 x ``LOG_ONCHIP`` - 6 (a job at ``MAX_LOG_N``
+       runs and one above it is a bad descriptor)
+     - Parameters, Transform sizes and layouts
+     - ``fs_o7_w16_l4``, ``fs_o9_w64_l2``, ``fs_o10_w32_l1``,
+       ``fs_o10_w32_l4_3p``, ``fs_o11_w16_l2``, ``fs_o11_w64_l4``
    * - Four-step bad descriptors (layout 0, coset, large pointwise,
        alignment, partial overlap) and equal start addresses in place
      - Job outcomes
@@ -120,7 +127,8 @@ Section names refer to the interface specification.
    * - Non-canonical input of a four-step job at the last index and in
        several batches, and a bad root at a four-step size
      - Job outcomes, Transform sizes and layouts
-     - ``fs_non_canonical``, ``fs_bad_root``
+     - ``fs_non_canonical``, ``fs_bad_root``, ``fs_bad_root_read_error``
+       (a bad root wins over a read error on the first source burst)
    * - Read and write errors in column and row passes, each followed by
        jobs of other sizes
      - Job outcomes, Transform sizes and layouts
@@ -417,8 +425,8 @@ Gaps
 - Four-step transforms with layout 0 or coset, and pointwise jobs above
   2^LOG_ONCHIP elements, are tested only as bad descriptors, because this
   build does not run them.
-- A bad root together with a read error in the same four-step job has no
-  case.
+- ``LOG_ONCHIP`` 11 has no three-pass case, because its first three-pass
+  size (2^20 points) takes about eight minutes to simulate.
 - No case has a descriptor fetch with different responses on its two
   beats.
 - The block never stalls read data, so ``o_axi_rready`` low is not tested.
