@@ -5,7 +5,9 @@ scalar field for a proving ASIC. Software queues job descriptors in a ring
 in memory. The engine fetches them over its AXI4 master, transforms the
 data in an on-chip scratchpad with up to four butterfly lanes, each built
 around a fully pipelined 256-bit Montgomery multiplier, and writes the
-result and a status word back to memory. The target is ASAP7 at 320 MHz.
+result and a status word back to memory. Transforms larger than the
+scratchpad run as four-step transforms through memory. The target is ASAP7
+at 320 MHz.
 
 ```
          APB                                AXI4 master, 512 bits
@@ -16,13 +18,17 @@ result and a status word back to memory. The target is ASAP7 at 320 MHz.
           |                | jobs        |    |           |         |
         o_irq        +-----v------+      |    |   store   |  status |
                      |  bnt_seq   |------+----|-----------+---------+
-                     +--+-------+-+    load   |
+                     | (four-step |    load   |
+                     |  passes)   |           |
+                     +--+-------+-+           |
               tables    |       | compute     |
      +------------------v-+   +-v----------+  |  +---------------------+
      | bnt_twiddle        |-->|  bnt_agen  |<-+->| bnt_spad            |
-     | mont_mul, 2 x 4    |   +--+------^--+     | 2 buffers x 8 banks |
-     | banks              |      |      |        | XOR swizzle         |
-     +--------------------+   +--v------+--+     +---------------------+
+     | mont_mul, factor   |<--| batches of |     | 2 buffers x 8 banks |
+     | stream, 2 buffers  |   | transforms |     | XOR swizzle         |
+     +--------------------+   +--+------^--+     +---------------------+
+                                 |      |
+                              +--v------+--+
                               | LANES x    |
                               | bnt_lane   |
                               | (mont_mul) |
@@ -34,22 +40,29 @@ result and a status word back to memory. The target is ASAP7 at 320 MHz.
 - Forward, inverse, coset and pointwise jobs from 2 points up to
   2^LOG_ONCHIP points resident in the scratchpad, natural or bit-reversed
   layout.
+- Forward and inverse transforms above 2^LOG_ONCHIP points, up to
+  2^MAX_LOG_N (2^24 in the full build), as four-step transforms in two or
+  three passes through memory. Column passes move 256-byte tiles at the row
+  pitch, and the inter-pass twiddles are generated one batch ahead on the
+  twiddle unit's own multiplier. This build runs them in bit-reversed layout
+  without coset.
 - Descriptor ring with up to three jobs in flight, so one job loads while
   another computes and a third is stored. Jobs complete in ring order, and
   jobs that read or write an earlier job's destination wait for its writes.
+  A four-step job runs alone.
 - Every input is checked: an element not below the modulus is reported
   with its index and never reduced, and a root whose half power is not -1
   is rejected before anything is written.
 - Montgomery multiplier with three Karatsuba levels, CSD constant products
-  for Q and P, one product per cycle at a fixed latency of 23 cycles.
+  for Q and P, one product per cycle at a fixed latency of 34 cycles.
 - Eight-bank scratchpad with XOR-swizzled addressing, conflict free for
-  every stage, every DMA beat and bit-reversed loads.
-- Twiddle tables built at job start from the supplied root on the twiddle
-  unit's own multiplier.
+  every stage, every DMA beat, bit-reversed loads and column tiles.
 - AXI4 master with 32 read IDs, out-of-order and interleaved read data,
-  4 KiB burst splitting and per-job error reporting.
+  4 KiB burst splitting, strided tiles and per-job error reporting.
+- Performance counters for busy cycles, lane slots and scale slots.
 - Parameters: `LANES` (1, 2, 4), `LOG_ONCHIP` (4 to 12), `FIELD_W` and
-  `MODULUS` (tested at 16, 32, 64 and 256 bits).
+  `MODULUS` (tested at 16, 32, 64 and 256 bits), each on the resident and
+  the four-step path.
 
 The interface is specified in [doc/interface.rst](doc/interface.rst), the
 units in [doc/architecture.rst](doc/architecture.rst), the review findings
@@ -66,9 +79,11 @@ make check
 
 This is the command that CI runs (`.ci/run`, which also installs the
 Python packages it needs). It runs `lint`, `elab`, `test`, `formal` and
-`formal-sim` side by side, then `coverage`, then `mutants`. It took 30
-minutes on an 8-core machine in a clean clone. The tools behind each
-target, with their versions, are listed in [tools/README.rst](tools/README.rst).
+`formal-sim` side by side, then `coverage`, then `mutants`. It took
+16 minutes on an 8-core machine in a clean clone, while a long
+simulation ran beside it. The tools behind
+each target, with their versions, are listed in
+[tools/README.rst](tools/README.rst).
 
 | Target | What it runs |
 |---|---|
@@ -80,57 +95,99 @@ target, with their versions, are listed in [tools/README.rst](tools/README.rst).
 | `formal` | SymbiYosys proofs |
 | `formal-sim` | the proofs' properties as concurrent assertions in simulation |
 | `mutants` | deliberate test bugs from `mutants/table.csv`, each in a copy of the tree |
-| `synth`, `synth-mul` | synthesis and timing at the ASAP7 slow corner, 320 MHz |
+| `synth`, `synth-mul`, `synth-lane` | synthesis and timing at the ASAP7 slow corner, 320 MHz |
+
+Three long runs of the full build are kept out of `make check`, because
+they take from minutes to hours in the simulator. Their sources are filled
+from a seed in the testbench, so no script holds the vectors.
+
+| Target | What it runs |
+|---|---|
+| `test-long-2p24` | at 256 bits, an N=2 job, a 2^24-point forward job and the inverse job in place, with sampled outputs compared with direct evaluation of the transform and the round trip compared with the input regenerated from its seed |
+| `test-long-2p24-w64` | the same N=2 and 2^24-point forward jobs at a field width of 64 bits, with sampled outputs compared with direct evaluation |
+| `test-long-2p20-w256` | the 2^20-point forward job of the lane utilization target at 256 bits, a read latency of 150 cycles and 20% ready stalls, which prints `PERF_CYCLES`, `PERF_LANE_OPS` and `PERF_SCALE_OPS` and checks the utilization against the target |
 
 ## Measured results
 
 Each figure names the make target that measured it. Cycle counts come
 from the top-level cases, which run with a read latency of 150 cycles and
 ready signals withheld on a random 20% of cycles where the case says so.
+Lane utilization is `PERF_LANE_OPS` over 4 x `PERF_CYCLES`, and counting
+butterflies only, (`PERF_LANE_OPS` - `PERF_SCALE_OPS`) over 4 x
+`PERF_CYCLES`.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| period of back-to-back 2^12-point forward jobs, 4 lanes | 6,177 cycles | at most 7,000 | `make test`, case `perf_l4_o12` |
-| one 2^12-point forward job alone, doorbell to status write, 4 lanes | 13,224 cycles | none (see known issues) | `make test`, case `perf_l4_o12` |
-| lane utilization of that lone job (`PERF_LANE_OPS` / 4 x `PERF_CYCLES`) | 24,576 / (4 x 13,221), 46% | none at 2^12 | `make test`, case `perf_l4_o12` |
-| period of back-to-back 2^12-point forward jobs, 2 lanes | 12,292 cycles | none | `make test`, case `perf_l2_o12` |
-| twiddle tables of a 2^12-point job | 4,269 cycles | fits under the compute of the previous job | `make test-twiddle` |
-| multiplier latency | 23 cycles | at most 36 | `make test-mul` |
-| multiplier, 256 bits, slow corner, 3,125 ps | worst setup slack -4.7 ps, 195,557 cells, 30,122 um^2 | no negative slack | `make synth-mul` |
-| full design, 4 lanes, 2^12 scratchpad, slow corner, 3,125 ps | worst setup slack -200.7 ps, 1,277,282 cells, 336,400 um^2 | no negative slack | `make synth` |
-| line and branch coverage of `rtl/` | 98.6% lines, 98.1% branches | at least 90% | `make coverage` |
-| top-level cases | 55 passed, 0 failed | all pass | `make test` |
-| deliberate test bugs (30 rows of `mutants/table.csv`) | 29 killed, 1 survived and waived with its reason in `mutants/waivers.csv` | every row killed, at most two waived | `make mutants` |
+| period of back-to-back 2^12-point forward jobs, 4 lanes | 6,186 cycles | at most 7,000 | `make test`, case `perf_l4_o12` |
+| one 2^12-point forward job alone, doorbell to status write, 4 lanes | 13,358 cycles | none (see known issues) | `make test`, case `perf_l4_o12` |
+| compute span of one 2^12-point forward job, compute request to last write-back, 4 lanes | 6,198 cycles | none | `make test-agen` (`test-agen-perf`, job 24) |
+| period of back-to-back 2^12-point forward jobs, 2 lanes | 12,325 cycles | none | `make test`, case `perf_l2_o12` |
+| 2^20-point forward four-step job alone, 4 lanes, `LOG_ONCHIP` 12, `FIELD_W` 32 | 2,923,593 cycles, lane utilization 98.6%, butterflies only 89.7% | at least 85% | `make test`, case `fs_perf_2p20` |
+| the same job at `FIELD_W` 256 | 2,923,571 cycles, lane utilization 98.6%, butterflies only 89.7% | at least 85% | `make test-long-2p20-w256` |
+| 2^24-point forward four-step job, 4 lanes, `LOG_ONCHIP` 12 | not run to the end (see known issues) | none | `make test-long-2p24`, `make test-long-2p24-w64` |
+| twiddle stage tables of a 2^12-point job | 4,352 cycles | fits under the compute of the previous job | `make test-twiddle` |
+| factor table of one column batch, `LOG_ONCHIP` 12 | 4,269 cycles | under the 4,608 cycles of the batch's stages at 4 lanes | `make test-twiddle` |
+| multiplier latency | 34 cycles | at most 36 | `make test-mul` |
+| multiplier, 256 bits, slow corner, 3,125 ps | worst setup slack +140.4 ps, 212,574 cells, 33,236 um^2 | no negative slack | `make synth-mul` |
+| lane, 256 bits, slow corner, 3,125 ps | worst setup slack -1.5 ps, 278,693 cells, 43,693 um^2 | no negative slack | `make synth-lane` |
+| full design, 4 lanes, 2^12 scratchpad, slow corner, 3,125 ps | worst setup slack -112.5 ps, total negative slack -278.8 ps, 1,473,278 cells, 371,067 um^2 | no negative slack | `make synth` |
+| line and branch coverage of `rtl/` | 98.9% lines, 98.2% branches | at least 90% | `make coverage` |
+| top-level cases | 79 passed, 0 failed | all pass | `make test` |
+| deliberate test bugs (33 rows of `mutants/table.csv`) | 31 killed, 2 survived and waived with their reasons in `mutants/waivers.csv` | every row killed, at most two waived | `make mutants` |
 | proofs | 7 passed (2 unbounded, 5 bounded at depths 8 to 28), 1 not decided (`mul.full`) | every proof passes | `make formal` |
 
 Synthesis slacks are by ideal clocks, before any repair, as the synthesis
-script reports them. The failing paths of the full design are the write
-DMA's 64-bit burst address add, the lanes' output add and subtract and
-the multipliers' leaf adders. The proofs and their depths are listed in
+script reports them. Every failing endpoint of the full design
+lies in a 64-bit stage of a multiplier's carry-propagate add (the low
+product and the lower product half of the lanes' and the twiddle unit's
+multipliers). The synthesis tool's own estimate of the layout meets the
+clock with 59 ps to spare, but the target is judged by the ideal-clock
+slack. The proofs and their depths are listed in
 [doc/formal.rst](doc/formal.rst), and the coverage per file in
 [doc/test_plan.rst](doc/test_plan.rst).
 
 ## Known issues
 
-- The four-step path is not built. `CAPS.MAX_LOG_N` is the smaller of
-  `LOG_ONCHIP` and the two-adicity of the modulus, and every job above
-  2^LOG_ONCHIP elements, pointwise jobs included, ends as a bad
-  descriptor. The 2^20-point lane utilization target (at least 85%), the
-  2^24-point transform, natural layout above 2^LOG_ONCHIP points, per-pass
-  tables for large coset jobs, the partial-overlap rule for large jobs,
-  chunked pointwise jobs and an AXI error in the row pass are therefore
-  neither built nor tested.
-- A lone 2^12-point forward job takes 13,224 cycles from doorbell to status
+- Four-step transforms run in bit-reversed layout without coset only.
+  Layout 0 and coset jobs above 2^LOG_ONCHIP points, and pointwise jobs
+  above 2^LOG_ONCHIP elements, end as bad descriptors. The bit-reversal
+  pass of whole tiles, the per-pass coset tables and the chunked pointwise
+  job are not built.
+- A lone 2^12-point forward job takes 13,358 cycles from doorbell to status
   write, so it does not complete within 7,000 cycles. The target is met as
-  the period of back-to-back jobs (6,177 cycles). A lone job must cross the
+  the period of back-to-back jobs (6,186 cycles). A lone job must cross the
   bus twice and build its tables first.
 - The full design misses 320 MHz at the slow corner in synthesis by
-  200.7 ps, and the multiplier alone by 4.7 ps, after two rounds of
-  re-pipelining the multiplier (registered operands, then prefix adders for
-  every carry-propagate add and Karatsuba half sum).
+  112.5 ps (ideal clocks), after two rounds of re-pipelining. The first
+  round cut the Karatsuba half sums, the leaf adds and the lanes' modular
+  add and subtract into short stages (multiplier latency 23 to 27),
+  moved the DMA and four-step address arithmetic off wide carry chains
+  and split the performance counters
+  (-219.7 ps, all failing endpoints in the 128-bit stages of the
+  multipliers' adds). The second cut those adds into 64-bit stages, which
+  raised the multiplier latency from 27 to 34 cycles (-112.5 ps). The
+  multiplier alone meets the clock (`make synth-mul`, +140.4 ps), and one
+  lane alone misses it by 1.5 ps in the same adds (`make synth-lane`).
 - `make pnr` (layout of the units, equivalence of the routed netlists,
   gate-level simulation from X) is not written. Hold timing has not been
   checked.
+- The 2^24-point runs have not been run to the end. `make test-long-2p24`
+  needs about 120 million simulated cycles at 256 bits, an estimated 5 to
+  10 hours. `make test-long-2p24-w64` was started on the design at a
+  multiplier latency of 27 cycles and had not finished its forward job
+  after 70 minutes. The three-pass sequencing that these runs use passes
+  at smaller sizes in every CI run (`fs_o4_w16_l1`, `fs_o5_w32_l2`,
+  `fs_o6_w16_l4`, `fs_o7_w16_l4`, `fs_o8_w32_l1`, `fs_o9_w64_l2`,
+  `fs_o10_w32_l4_3p`).
+- The factor table of a column batch takes longer than the batch's stages
+  with four lanes below `LOG_ONCHIP` 12, so smaller builds wait for factors
+  in column passes. No target applies there.
+- When two bursts of one four-step job fail, the error reported is the one
+  whose transfer request completes first, not necessarily the one whose
+  error response arrived first as the specification states. No case has two
+  failing bursts in one job.
+- The sequencer proofs (`seq.owners`, `seq.any_slot`) generate resident
+  jobs only, so the four-step controller is checked by simulation alone.
 - The proof of the whole multiplier at 16 bits (`mul.full`) is not decided
   by the solver, because it has to show that the Karatsuba product equals
   the product. `make formal` runs it with a 300-second limit and reports it
@@ -144,6 +201,12 @@ the multipliers' leaf adders. The proofs and their depths are listed in
   response is in. That alone keeps the writes of two jobs to one
   destination in order, so no case can show that the sequencer's own check
   of that rule works.
+- `rtl/seq/bnt_seq.sv` holds about 700 lines of logic, above the 600 that
+  a file should keep to.
+- The twiddle unit keeps a root-squaring branch for tables of more than
+  2^LOG_ONCHIP entries, which the sequencer no longer requests because
+  four-step passes square their root with `pre_squares`. It is listed as
+  uncovered in the test plan.
 - Only a subset of the cases runs under Verilator (`make test-verilator`
   and the coverage list). The FIFO at a depth of 16 is checked in
   simulation only, because its proof did not finish. Toggle coverage is
