@@ -367,6 +367,56 @@ Registers
      - RO
      - 0
      - bits 63:32
+   * - 0x080
+     - ``PERF_STALL_AR_LO``
+     - RO
+     - 0
+     - cycles with ``o_axi_arvalid`` high and ``i_axi_arready`` low, bits 31:0
+   * - 0x084
+     - ``PERF_STALL_AR_HI``
+     - RO
+     - 0
+     - bits 63:32
+   * - 0x088
+     - ``PERF_STALL_R_LO``
+     - RO
+     - 0
+     - cycles with ``i_axi_rvalid`` high and ``o_axi_rready`` low, bits 31:0
+   * - 0x08C
+     - ``PERF_STALL_R_HI``
+     - RO
+     - 0
+     - bits 63:32
+   * - 0x090
+     - ``PERF_STALL_AW_LO``
+     - RO
+     - 0
+     - cycles with ``o_axi_awvalid`` high and ``i_axi_awready`` low, bits 31:0
+   * - 0x094
+     - ``PERF_STALL_AW_HI``
+     - RO
+     - 0
+     - bits 63:32
+   * - 0x098
+     - ``PERF_STALL_W_LO``
+     - RO
+     - 0
+     - cycles with ``o_axi_wvalid`` high and ``i_axi_wready`` low, bits 31:0
+   * - 0x09C
+     - ``PERF_STALL_W_HI``
+     - RO
+     - 0
+     - bits 63:32
+   * - 0x0A0
+     - ``PERF_STALL_B_LO``
+     - RO
+     - 0
+     - cycles with ``i_axi_bvalid`` high and ``o_axi_bready`` low, bits 31:0
+   * - 0x0A4
+     - ``PERF_STALL_B_HI``
+     - RO
+     - 0
+     - bits 63:32
 
 ``STATUS.BUSY`` is set while any job is in flight or a status write is
 outstanding. ``STATUS.QUEUE_ERROR`` is set by a queue error and cleared
@@ -384,7 +434,10 @@ same cycle as an increment leaves the counter at zero.
 ``PERF_LANE_OPS`` adds, in every cycle, the number of lanes that issue a
 butterfly or a product, and ``PERF_SCALE_OPS`` the number of lanes that
 issue a scale or pointwise product. Butterfly slots are the difference of
-the two.
+the two. The five ``PERF_STALL`` counters count, for each AXI channel, the
+cycles in which the sender holds VALID high and the receiver holds READY
+low, whatever the transfer. On AR, AW and W the interconnect stalls the
+block, and on R and B the block stalls the interconnect.
 
 A C header with these offsets and fields is in ``sw/bnt_regs.h``.
 
@@ -598,9 +651,6 @@ holds.
   pointwise job above 2^LOG_ONCHIP elements) has a source or second source
   range that overlaps its destination range while the two start addresses
   differ.
-- A transform above 2^LOG_ONCHIP points has LAYOUT 0 or COSET 1, or a
-  pointwise job has more than 2^LOG_ONCHIP elements (not supported by this
-  build).
 
 Ordering between jobs
 ---------------------
@@ -695,14 +745,34 @@ ended and every data write of those jobs has its B response, and the next
 job starts only when the four-step transform has ended in the same way.
 Status writes may still be outstanding at these points.
 
-This build runs four-step transforms with LAYOUT 1 and COSET 0 only. A
-transform above 2^LOG_ONCHIP points with LAYOUT 0 or COSET 1, and a
-pointwise job above 2^LOG_ONCHIP elements, is a bad descriptor.
+The passes keep the transform side bit-reversed. With LAYOUT 0 a
+bit-reversal pass is added, after the last pass of a forward job and before
+the first pass of an inverse job. It moves square groups of 2^T rows of
+2^T adjacent elements at a pitch of N / 2^T elements, where T is 3 (256-byte
+tiles) from LOG_ONCHIP 7 up, 2 at LOG_ONCHIP 5 and 6, and 1 at LOG_ONCHIP 4.
+The group whose rows start at element 2^T x m is written to the group that
+starts at element 2^T x rev(m), where rev reverses LOG_N - 2 x T bits, so
+every element moves to its bit-reversed index. After a forward job the pass
+reads and writes the destination in place. Before an inverse job it reads
+the source and writes the destination, and the first transform pass then
+reads the destination, so the source is read exactly once in both layouts.
 
-When a four-step transform finds a non-canonical element in its first
-pass, it stops computing and writing, reads the rest of the source through
-the check alone, and reports the lowest offending index of the whole
-source. An AXI error or an abort in any pass ends the job after every
+A coset transform above 2^LOG_ONCHIP points gives the results of the
+arithmetic table. The coset factors are applied in the pass over the
+longest stride, so the other passes are unchanged.
+
+A pointwise job above 2^LOG_ONCHIP elements runs in chunks of 2^LOG_ONCHIP
+elements, alone in the same way as a four-step transform. Chunk c reads
+elements c x 2^LOG_ONCHIP up to (c + 1) x 2^LOG_ONCHIP - 1 of both sources
+and writes the same elements of the destination, and chunks are read in
+increasing order. The sources and the destination may be equal, because
+each chunk is read before it is written.
+
+When a four-step transform finds a non-canonical element in the pass that
+reads its source, or a multi-chunk pointwise job in either source, it
+stops computing and writing, reads the rest of the sources through the
+check alone, and reports the lowest offending index over the whole
+sources. An AXI error or an abort in any pass ends the job after every
 outstanding transaction of it has completed, and the next job then runs
 normally. A bad root ends the job before its first data write.
 

@@ -89,21 +89,26 @@ package bnt_pkg;
 
   // four-step column tiles are eight elements (256 bytes) wide
   localparam int unsigned TILE_LOG_W = 3;
+  localparam int unsigned SPAD_BASE_W = 12;
 
   // dma transfer between memory and a scratchpad or twiddle buffer. A tile transfer moves
-  // 2^log_rows rows of eight elements at a pitch of 2^log_pitch elements, and element j of
-  // row r sits at scratchpad address {j, r}.
+  // 2^log_rows rows of 2^(TILE_LOG_W - tile_shrink) elements at a pitch of 2^log_pitch
+  // elements. Element j of row r sits at scratchpad address spad_base + {j, r}, or at
+  // spad_base + {rev(r), rev(j)} when bitrev is also set, which transposes a square group
+  // for the bit-reversal pass.
   typedef struct packed {
-    logic [JOB_ID_W-1:0]   slot;
-    logic [AXI_ADDR_W-1:0] addr;
-    logic [LOG_N_W-1:0]    log_n;
-    logic                  buf_sel;
-    logic                  to_twiddle;
-    logic                  bitrev;
-    logic                  tile;
-    logic [LOG_N_W-1:0]    log_rows;
-    logic [LOG_N_W-1:0]    log_pitch;
-    logic [INDEX_W-1:0]    index_base;
+    logic [JOB_ID_W-1:0]    slot;
+    logic [AXI_ADDR_W-1:0]  addr;
+    logic [LOG_N_W-1:0]     log_n;
+    logic                   buf_sel;
+    logic                   to_twiddle;
+    logic                   bitrev;
+    logic                   tile;
+    logic [LOG_N_W-1:0]     log_rows;
+    logic [LOG_N_W-1:0]     log_pitch;
+    logic [1:0]             tile_shrink;
+    logic [SPAD_BASE_W-1:0] spad_base;
+    logic [INDEX_W-1:0]     index_base;
   } dma_req_t;
 
   typedef struct packed {
@@ -127,6 +132,12 @@ package bnt_pkg;
     logic [LOG_N_W-1:0]  stream_squares;
     logic [LOG_N_W-1:0]  stream_log_wrap;
     logic [LOG_N_W-1:0]  stream_log_batches;
+    // four-step coset: the factor table goes to the stage buffer from entry 2^(LOG_ONCHIP-1)
+    // with factor_step squared factor_squares times, and the stream multiplies the start of
+    // column J by factor_step^J
+    logic                factor_in_stage;
+    logic [LOG_N_W-1:0]  factor_squares;
+    logic                stream_coset;
   } tw_req_t;
 
   // compute pass over one scratchpad buffer
@@ -144,6 +155,10 @@ package bnt_pkg;
     logic                stage_buf;
     logic                factor_buf;
     logic                factor_wait;
+    // coset scale passes before or after the stages, factor of element a at stage buffer
+    // entry 2^(LOG_ONCHIP-1) + (a mod 2^log_m)
+    logic                coset_pre;
+    logic                coset_post;
   } cmp_req_t;
 
   typedef enum logic [1:0] {
