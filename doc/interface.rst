@@ -428,8 +428,9 @@ are ignored. A write to ``RING_SIZE`` also sets ``RING_HEAD``,
 ``RING_TAIL`` and the internal fetch index to 0. A write to
 ``RING_HEAD`` with a value not below ``RING_SIZE`` is ignored.
 
-A performance counter is 64 bits wide and wraps. Its two halves are not
-read atomically, so software reads HI, LO and HI again. A clear in the
+Every performance counter wraps. ``PERF_JOBS`` is 32 bits wide and the
+others are 64 bits wide. The two halves are not read atomically, so
+software reads HI, LO and HI again. A clear in the
 same cycle as an increment leaves the counter at zero.
 ``PERF_LANE_OPS`` adds, in every cycle, the number of lanes that issue a
 butterfly or a product, and ``PERF_SCALE_OPS`` the number of lanes that
@@ -437,7 +438,9 @@ issue a scale or pointwise product. Butterfly slots are the difference of
 the two. The five ``PERF_STALL`` counters count, for each AXI channel, the
 cycles in which the sender holds VALID high and the receiver holds READY
 low, whatever the transfer. On AR, AW and W the interconnect stalls the
-block, and on R and B the block stalls the interconnect.
+block, and on R and B the block stalls the interconnect. A stall cycle
+reaches its counter one cycle later, and a clear also drops the stall
+cycle in which it is written.
 
 A C header with these offsets and fields is in ``sw/bnt_regs.h``.
 

@@ -84,6 +84,11 @@ module bnt_top
   logic        [AXI_ADDR_W-1:0]                 qerr_addr;
   logic        [           2:0]                 lane_ops;
   logic        [           2:0]                 scale_ops;
+  logic                                         ar_stall;
+  logic                                         r_stall;
+  logic                                         aw_stall;
+  logic                                         w_stall;
+  logic                                         b_stall;
 
   // descriptor fetch and status write
   logic                                         dfetch_valid;
@@ -208,6 +213,11 @@ module bnt_top
       .i_qerr_addr(qerr_addr),
       .i_lane_ops(lane_ops),
       .i_scale_ops(scale_ops),
+      .i_ar_stall(ar_stall),
+      .i_r_stall(r_stall),
+      .i_aw_stall(aw_stall),
+      .i_w_stall(w_stall),
+      .i_b_stall(b_stall),
       .o_irq(o_irq)
   );
 
@@ -496,5 +506,12 @@ module bnt_top
   assign o_axi_bready  = axi_bready && i_rst_n;
   assign o_axi_arvalid = axi_arvalid && i_rst_n;
   assign o_axi_rready  = axi_rready && i_rst_n;
+
+  // axi stalls at the ports
+  assign ar_stall = o_axi_arvalid && !i_axi_arready;
+  assign r_stall  = i_axi_rvalid && !o_axi_rready;
+  assign aw_stall = o_axi_awvalid && !i_axi_awready;
+  assign w_stall  = o_axi_wvalid && !i_axi_wready;
+  assign b_stall  = i_axi_bvalid && !o_axi_bready;
 
 endmodule

@@ -31,6 +31,16 @@
 #define BNT_PERF_CTRL         0x074u
 #define BNT_PERF_SCALE_OPS_LO 0x078u
 #define BNT_PERF_SCALE_OPS_HI 0x07Cu
+#define BNT_PERF_STALL_AR_LO  0x080u
+#define BNT_PERF_STALL_AR_HI  0x084u
+#define BNT_PERF_STALL_R_LO   0x088u
+#define BNT_PERF_STALL_R_HI   0x08Cu
+#define BNT_PERF_STALL_AW_LO  0x090u
+#define BNT_PERF_STALL_AW_HI  0x094u
+#define BNT_PERF_STALL_W_LO   0x098u
+#define BNT_PERF_STALL_W_HI   0x09Cu
+#define BNT_PERF_STALL_B_LO   0x0A0u
+#define BNT_PERF_STALL_B_HI   0x0A4u
 
 /* ID */
 #define BNT_ID_VALUE          0x424E5401u

@@ -46,6 +46,12 @@ module bnt_csr
     input logic [2:0] i_lane_ops,
     input logic [2:0] i_scale_ops,
 
+    input logic i_ar_stall,
+    input logic i_r_stall,
+    input logic i_aw_stall,
+    input logic i_w_stall,
+    input logic i_b_stall,
+
     output logic o_irq
 );
 
@@ -56,6 +62,12 @@ module bnt_csr
   localparam int unsigned IRQ_JOB_ERROR = 1;
   localparam int unsigned IRQ_QUEUE_ERROR = 2;
   localparam int unsigned RING_BASE_LSB = 7;
+  localparam int unsigned CHANNELS = 5;
+  localparam int unsigned STALL_AR = 0;
+  localparam int unsigned STALL_R = 1;
+  localparam int unsigned STALL_AW = 2;
+  localparam int unsigned STALL_W = 3;
+  localparam int unsigned STALL_B = 4;
 
   // register offsets
   localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;
@@ -83,6 +95,16 @@ module bnt_csr
   localparam logic [APB_ADDR_W-1:0] REG_PERF_SCALE_OPS_HI = 12'h07C;
   localparam logic [APB_ADDR_W-1:0] REG_PERF_JOBS = 12'h070;
   localparam logic [APB_ADDR_W-1:0] REG_PERF_CTRL = 12'h074;
+  localparam logic [APB_ADDR_W-1:0] REG_PERF_STALL_AR_LO = 12'h080;
+  localparam logic [APB_ADDR_W-1:0] REG_PERF_STALL_AR_HI = 12'h084;
+  localparam logic [APB_ADDR_W-1:0] REG_PERF_STALL_R_LO = 12'h088;
+  localparam logic [APB_ADDR_W-1:0] REG_PERF_STALL_R_HI = 12'h08C;
+  localparam logic [APB_ADDR_W-1:0] REG_PERF_STALL_AW_LO = 12'h090;
+  localparam logic [APB_ADDR_W-1:0] REG_PERF_STALL_AW_HI = 12'h094;
+  localparam logic [APB_ADDR_W-1:0] REG_PERF_STALL_W_LO = 12'h098;
+  localparam logic [APB_ADDR_W-1:0] REG_PERF_STALL_W_HI = 12'h09C;
+  localparam logic [APB_ADDR_W-1:0] REG_PERF_STALL_B_LO = 12'h0A0;
+  localparam logic [APB_ADDR_W-1:0] REG_PERF_STALL_B_HI = 12'h0A4;
 
   localparam logic [7:0] CAPS_LANES = 8'(LANES);
   localparam logic [7:0] CAPS_LOG_ONCHIP = 8'(LOG_ONCHIP);
@@ -115,6 +137,9 @@ module bnt_csr
   logic [    PERF_W-1:0] perf_lane_ops;
   logic [    PERF_W-1:0] perf_scale_ops;
   logic [          31:0] perf_jobs_r;
+  logic [  CHANNELS-1:0] stall;
+  logic [  CHANNELS-1:0] stall_r;
+  logic [    PERF_W-1:0] perf_stall      [CHANNELS];
   logic                  abort_r;
   logic                  ring_reset_r;
 
@@ -163,6 +188,16 @@ module bnt_csr
       REG_PERF_SCALE_OPS_HI: read_data = perf_scale_ops[63:32];
       REG_PERF_JOBS: read_data = perf_jobs_r;
       REG_PERF_CTRL: read_data = '0;
+      REG_PERF_STALL_AR_LO: read_data = perf_stall[STALL_AR][31:0];
+      REG_PERF_STALL_AR_HI: read_data = perf_stall[STALL_AR][63:32];
+      REG_PERF_STALL_R_LO: read_data = perf_stall[STALL_R][31:0];
+      REG_PERF_STALL_R_HI: read_data = perf_stall[STALL_R][63:32];
+      REG_PERF_STALL_AW_LO: read_data = perf_stall[STALL_AW][31:0];
+      REG_PERF_STALL_AW_HI: read_data = perf_stall[STALL_AW][63:32];
+      REG_PERF_STALL_W_LO: read_data = perf_stall[STALL_W][31:0];
+      REG_PERF_STALL_W_HI: read_data = perf_stall[STALL_W][63:32];
+      REG_PERF_STALL_B_LO: read_data = perf_stall[STALL_B][31:0];
+      REG_PERF_STALL_B_HI: read_data = perf_stall[STALL_B][63:32];
       default: mapped = 1'b0;
     endcase
   end
@@ -308,6 +343,35 @@ module bnt_csr
       .o_value(perf_scale_ops)
   );
 
+  // axi stall counters
+  assign stall[STALL_AR] = i_ar_stall;
+  assign stall[STALL_R]  = i_r_stall;
+  assign stall[STALL_AW] = i_aw_stall;
+  assign stall[STALL_W]  = i_w_stall;
+  assign stall[STALL_B]  = i_b_stall;
+
+  // The stall flags are registered to keep the ready inputs away from the counter adders. A
+  // clear also zeroes the registered flags, so a stall in the clear cycle is not counted.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || perf_clear) begin
+      stall_r <= '0;
+    end else begin
+      stall_r <= stall;
+    end
+  end
+
+  for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_stall
+    bnt_perf_counter #(
+        .INC_W(1)
+    ) u_perf_stall (
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .i_clear(perf_clear),
+        .i_inc(stall_r[channel]),
+        .o_value(perf_stall[channel])
+    );
+  end
+
   assign o_enable = enable_r;
   assign o_abort = abort_r;
   assign o_ring_base = ring_base_r;
@@ -338,5 +402,11 @@ module bnt_csr
 
   a_no_error_on_mapped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> access);
+
+  for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_stall_check
+    a_stall_clear_zero :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        perf_clear |-> ##2 perf_stall[channel] == '0);
+  end
 
 endmodule
