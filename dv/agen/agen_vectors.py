@@ -6,7 +6,9 @@ image before and after the job, the stage table entry and the factor table
 entry, in hex. The expected image comes from a recursive transform of the
 element values, checked against the direct sum for small sizes. A batch job
 holds 2^(log_n - log_m) transforms of 2^log_m points, the transform index in
-the high address bits.
+the high address bits. A coset batch job fills the buffer and also scales
+element a by the stage buffer entry 2^(log_n - 1) + (a mod 2^log_m), before
+or after the stages.
 """
 
 import argparse
@@ -64,7 +66,7 @@ def make_job(kind, log_n, p, width, rng):
     for index, value in enumerate((0, 1, p - 1)):
         if index < n:
             x[index] = value
-    header = dict(dif=0, pre=0, post=0, skip=0, table=0, const=0)
+    header = dict(dif=0, pre=0, post=0, skip=0, table=0, const=0, coset_pre=0, coset_post=0)
 
     if kind == "dif":
         # natural in, bit-reversed out
@@ -140,7 +142,18 @@ def batch_job(kind, log_n, log_m, p, width, rng):
     scale = [rng.randrange(1, p) for _ in range(n)]
     factor = [f * r % p for f in scale]
     x = [rng.randrange(p) for _ in range(n)]
-    header = dict(log_m=log_m, dif=0, pre=0, post=0, skip=0, table=0, const=0)
+    header = dict(log_m=log_m, dif=0, pre=0, post=0, skip=0, table=0, const=0, coset_pre=0,
+                  coset_post=0)
+    # coset factors past the stage tables, entry n/2 + r for element a with a mod m = r
+    coset_scale = [rng.randrange(1, p) for _ in range(m)]
+    if "coset" in kind:
+        assert log_m < log_n
+        for k in range(m):
+            stage[(n >> 1) + k] = coset_scale[k] * r % p
+    coset = [coset_scale[a % m] for a in range(n)]
+
+    def scaled(values, factors):
+        return [v * f % p for v, f in zip(values, factors)]
 
     def stages(values, dif):
         out = [0] * n
@@ -174,9 +187,24 @@ def batch_job(kind, log_n, log_m, p, width, rng):
         expected = [v * f * f % p for v, f in zip(x, scale)]
         header.update(pre=1, post=1, skip=1, table=1)
     elif kind == "batch_dif_pre_post":
-        scaled = stages([v * f % p for v, f in zip(x, scale)], True)
-        expected = [v * f % p for v, f in zip(scaled, scale)]
+        expected = scaled(stages(scaled(x, scale), True), scale)
         header.update(dif=1, pre=1, post=1, table=1)
+    elif kind == "batch_coset_dif_post":
+        expected = scaled(stages(scaled(x, coset), True), scale)
+        header.update(dif=1, post=1, table=1, coset_pre=1)
+    elif kind == "batch_dit_pre_coset":
+        expected = scaled(stages(scaled(x, scale), False), coset)
+        header.update(pre=1, table=1, coset_post=1)
+    elif kind == "batch_coset_dit":
+        expected = stages(scaled(x, coset), False)
+        header.update(coset_pre=1)
+    elif kind == "batch_dif_coset":
+        expected = scaled(stages(x, True), coset)
+        header.update(dif=1, coset_post=1)
+    elif kind == "batch_dit_const_coset":
+        constant = rng.randrange(1, p)
+        expected = [v * constant % p for v in scaled(stages(x, False), coset)]
+        header.update(post=1, const=constant * r % p, coset_post=1)
     else:
         raise ValueError(kind)
     return image, expected, stage, factor, header
@@ -188,7 +216,7 @@ def format_job(job, width, buffer, stage_buf, factor_buf, wait, ready_delay, per
     lines = [
         f"{log_n} {header['log_m']} {header['dif']} {header['pre']} {header['post']} "
         f"{header['skip']} {header['table']} {header['const']:x} {buffer} {stage_buf} "
-        f"{factor_buf} {wait} {ready_delay} {perf}"
+        f"{factor_buf} {wait} {ready_delay} {perf} {header['coset_pre']} {header['coset_post']}"
     ]
     digits = (width + 3) // 4
     for e in range(len(image)):
@@ -208,6 +236,8 @@ RESIDENT_KINDS = ["dif", "dit", "dif_coset", "dit_coset", "dit_inverse", "dit_in
                   "pointwise"]
 BATCH_KINDS = ["batch_dif", "batch_dit", "batch_dif_post", "batch_dit_pre", "batch_dit_const",
                "batch_dif_pre_post"]
+COSET_KINDS = ["batch_coset_dif_post", "batch_dit_pre_coset", "batch_coset_dit",
+               "batch_dif_coset", "batch_dit_const_coset"]
 
 
 def main():
@@ -215,7 +245,7 @@ def main():
     parser.add_argument("--width", type=int, required=True)
     parser.add_argument("--modulus", type=lambda text: int(text, 0), required=True)
     parser.add_argument("--log-n", type=int, nargs="+", required=True)
-    parser.add_argument("--kinds", nargs="+", default=RESIDENT_KINDS + BATCH_KINDS)
+    parser.add_argument("--kinds", nargs="+", default=RESIDENT_KINDS + BATCH_KINDS + COSET_KINDS)
     parser.add_argument("--perf", action="store_true",
                         help="only the schedule jobs whose cycle counts are checked")
     parser.add_argument("--seed", type=int, default=1)
@@ -239,6 +269,8 @@ def main():
             log_m = log_n - 3
             add(batch_job("batch_dif_post", log_n, log_m, args.modulus, args.width, rng), 1, 0, 1)
             add(batch_job("batch_dit_pre", log_n, log_m, args.modulus, args.width, rng), 1, 0, 1)
+            for kind in ("batch_coset_dif_post", "batch_dit_pre_coset"):
+                add(batch_job(kind, log_n, log_m, args.modulus, args.width, rng), 1, 0, 1)
             for log_m in range(1, log_n):
                 for kind in ("batch_dif", "batch_dit"):
                     add(batch_job(kind, log_n, log_m, args.modulus, args.width, rng), 0, 0, 1)
@@ -262,7 +294,7 @@ def main():
         for log_n in args.log_n:
             for log_m in range(1, log_n):
                 for kind in args.kinds:
-                    if not kind.startswith("batch_"):
+                    if not kind.startswith("batch_") or kind in COSET_KINDS:
                         continue
                     made = batch_job(kind, log_n, log_m, args.modulus, args.width, rng)
                     table = made[4]["table"]
@@ -272,6 +304,18 @@ def main():
                         add(made, 1, late_delay(log_n, log_m))
                     else:
                         add(made, 0, 0)
+        # Coset jobs fill the buffer, so they run at the largest size only. The stage passes
+        # of the forward kind finish before its late factor ready, after the coset pass.
+        log_n = max(args.log_n)
+        for log_m in range(log_n):
+            for kind in args.kinds:
+                if kind not in COSET_KINDS:
+                    continue
+                made = batch_job(kind, log_n, log_m, args.modulus, args.width, rng)
+                if made[4]["table"]:
+                    add(made, 1, late_delay(log_n, log_m) + (1 << log_n) + 64)
+                else:
+                    add(made, 0, 0)
     with open(args.out, "w") as out:
         out.write(f"{job}\n")
         out.write("\n".join(lines) + "\n")

@@ -348,6 +348,7 @@ module tb_agen
     longint ideal;
     int log_n, log_m, dif, pre, post, skip, table_scale, buffer, stage_buf, factor_buf;
     int factor_wait, ready_delay, perf, perf_slack, waiting_passes, lanes_used;
+    int coset_pre, coset_post, scale_passes;
     logic [FIELD_W-1:0] scale_const, in_value, out_value, stage_value, factor_value;
     int unsigned count;
 
@@ -383,7 +384,7 @@ module tb_agen
     for (int job = 0; job < jobs; job++) begin
       if ($fscanf(
               fd,
-              "%d %d %d %d %d %d %d %h %d %d %d %d %d %d",
+              "%d %d %d %d %d %d %d %h %d %d %d %d %d %d %d %d",
               log_n,
               log_m,
               dif,
@@ -397,12 +398,19 @@ module tb_agen
               factor_buf,
               factor_wait,
               ready_delay,
-              perf
-          ) != 14) begin
+              perf,
+              coset_pre,
+              coset_post
+          ) != 16) begin
         $fatal(1, "bad header of job %0d", job);
       end
       count = 1 << log_n;
       if (log_n > LOG_ONCHIP) $fatal(1, "job %0d does not fit", job);
+      if ((coset_pre != 0 || coset_post != 0) && log_n != LOG_ONCHIP) begin
+        $fatal(1, "coset job %0d must fill the buffer for its table at entry %0d", job,
+               ELEMENTS / 2);
+      end
+      scale_passes = pre + post + coset_pre + coset_post;
       if (perf != 0 && perf_slack < 0) $fatal(1, "job %0d checks its cycles: +perf_slack=N", job);
       waiting_passes = factor_wait != 0 && table_scale != 0 ? pre + post : 0;
       for (int unsigned element = 0; element < count; element++) begin
@@ -445,6 +453,8 @@ module tb_agen
       cmp_req.scale_const <= SLOT_W'(scale_const);
       cmp_req.stage_buf <= stage_buf[0];
       cmp_req.factor_buf <= factor_buf[0];
+      cmp_req.coset_pre <= coset_pre[0];
+      cmp_req.coset_post <= coset_post[0];
       cmp_valid <= 1'b1;
       @(posedge i_clk);
       while (!cmp_ready) @(posedge i_clk);
@@ -466,11 +476,11 @@ module tb_agen
       factor_ready = 1'b0;
       $display("job %0d: log_n %0d log_m %0d dif %0d pre %0d post %0d skip %0d table %0d wait %0d,",
                job, log_n, log_m, dif, pre, post, skip, table_scale, factor_wait,
-               " %0d cycles, %0d lane ops, %0d scale ops", cycles, lane_op_count - ops,
-               scale_op_count - scale_ops_before);
+               " coset %0d %0d, %0d cycles, %0d lane ops, %0d scale ops", coset_pre, coset_post,
+               cycles, lane_op_count - ops, scale_op_count - scale_ops_before);
 
       // slot counts
-      expected_scale_ops = longint'((pre + post) * count);
+      expected_scale_ops = longint'(scale_passes * count);
       expected_ops = expected_scale_ops + longint'(skip != 0 ? 0 : log_m * count / 2);
       if (lane_op_count - ops != expected_ops ||
           scale_op_count - scale_ops_before != expected_scale_ops) begin
@@ -488,11 +498,11 @@ module tb_agen
       // schedule length against one group per cycle and the lane latency
       lanes_used = count / 2 < LANES ? count / 2 : LANES;
       ideal = longint'((skip != 0 ? 0 : log_m * (count / 2) / lanes_used) +
-                       (pre + post) * ((count + LANES - 1) / LANES) + LANE_LATENCY);
+                       scale_passes * ((count + LANES - 1) / LANES) + LANE_LATENCY);
       if (perf != 0) begin
-        $display("perf: job %0d log_n %0d log_m %0d dif %0d pre %0d post %0d,", job, log_n, log_m,
-                 dif, pre, post, " %0d cycles, ideal %0d, overhead %0d", cycles, ideal,
-                 cycles - ideal);
+        $display("perf: job %0d log_n %0d log_m %0d dif %0d pre %0d post %0d coset %0d %0d,", job,
+                 log_n, log_m, dif, pre, post, coset_pre, coset_post,
+                 " %0d cycles, ideal %0d, overhead %0d", cycles, ideal, cycles - ideal);
         if (cycles > ideal + perf_slack) begin
           errors++;
           $error("job %0d: %0d cycles, above %0d", job, cycles, ideal + perf_slack);

@@ -7,11 +7,11 @@ module bnt_twiddle_tb;
   parameter logic [255:0] MODULUS = BLS_P;
 
   localparam int unsigned ENTRIES = 1 << LOG_ONCHIP;
-  localparam int unsigned MAX_CASES = 64;
+  localparam int unsigned MAX_CASES = 96;
   localparam int unsigned RESET_CYCLES = 4;
   localparam int unsigned BUILD_LIMIT = 4 * ENTRIES + 2000;
   localparam int unsigned REPORT_LIMIT = 20;
-  localparam int unsigned MAX_BATCHES = 32;
+  localparam int unsigned MAX_BATCHES = 64;
   localparam int unsigned COLUMN_W = LOG_ONCHIP - TILE_LOG_W;
   localparam int unsigned IDLE_LIMIT = bnt_twiddle_pkg::TW_DEP_GAP + 8;
   localparam int unsigned CANCEL_DELAY = 30;
@@ -81,6 +81,9 @@ module bnt_twiddle_tb;
   int unsigned batch_count;
   longint unsigned batch_cycles_min;
   longint unsigned batch_cycles_max;
+  int unsigned coset_batch_count;
+  longint unsigned coset_cycles_min;
+  longint unsigned coset_cycles_max;
 
   // read checks, two cycles deep
   typedef struct {
@@ -273,7 +276,10 @@ module bnt_twiddle_tb;
         stream_en: stream[5],
         stream_squares: stream[10:6],
         stream_log_wrap: stream[15:11],
-        stream_log_batches: stream[20:16]
+        stream_log_batches: stream[20:16],
+        factor_in_stage: control[12],
+        factor_squares: control[17:13],
+        stream_coset: control[18]
     }
     ;
   endfunction
@@ -284,13 +290,18 @@ module bnt_twiddle_tb;
     return log_n > LOG_ONCHIP ? LOG_ONCHIP : log_n;
   endfunction
 
+  // a factor table of its own buffer, not one beside the stage tables
+  function automatic bit uses_factor_buf(input tw_req_t request);
+    return (request.factor_en && !request.factor_in_stage) || request.stream_en;
+  endfunction
+
   // the build may write anywhere in its own buffers
   task automatic forget_targets(input int unsigned index);
     tw_req_t request;
     request = request_of(index);
     for (int entry = 0; entry < ENTRIES; entry++) begin
       expect_known[request.stage_buf][entry] = 1'b0;
-      if (request.factor_en || request.stream_en) expect_known[request.factor_buf][entry] = 1'b0;
+      if (uses_factor_buf(request)) expect_known[request.factor_buf][entry] = 1'b0;
     end
   endtask
 
@@ -298,14 +309,17 @@ module bnt_twiddle_tb;
   task automatic expect_tables(input int unsigned index);
     tw_req_t request;
     int unsigned size;
+    bit in_stage;
     request = request_of(index);
     size = 1 << table_bits_of(index);
+    in_stage = request.factor_en && request.factor_in_stage;
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      if (entry >= 1 && entry < size) begin
+      if ((entry >= 1 && entry < size) ||
+          (in_stage && entry >= ENTRIES / 2 && entry < ENTRIES / 2 + size)) begin
         expect_data[request.stage_buf][entry] = stage_mem[index*ENTRIES+entry][FIELD_W-1:0];
       end
       expect_known[request.stage_buf][entry] = 1'b1;
-      if (request.factor_en) begin
+      if (request.factor_en && !in_stage) begin
         if (entry < size) begin
           expect_data[request.factor_buf][entry] = factor_mem[index*ENTRIES+entry][FIELD_W-1:0];
         end
@@ -384,14 +398,14 @@ module bnt_twiddle_tb;
     request = request_of(index);
     log_n = 32'(request.log_n);
     expect_bad = control_mem[index][11];
-    if (request.factor_en) other_use = OTHER_IDLE;
+    if (uses_factor_buf(request)) other_use = OTHER_IDLE;
     else if (index % 2 == 1) other_use = OTHER_WRITE;
     else other_use = OTHER_READ;
     ok = 1'b1;
     mismatches_before = mismatches;
 
     scribble(request.stage_buf);
-    if (request.factor_en || other_use == OTHER_WRITE) scribble(!request.stage_buf);
+    if (uses_factor_buf(request) || other_use == OTHER_WRITE) scribble(!request.stage_buf);
     forget_targets(index);
 
     repeat ($urandom_range(0, 3)) @(posedge clk);
@@ -414,11 +428,15 @@ module bnt_twiddle_tb;
       $display("cycles build log_n 12 %s: %0d",
                request.factor_en ? "stage and factor tables" : "stage tables", build_cycles);
     end
+    if (request.factor_en && request.factor_in_stage && !expect_bad) begin
+      $display("cycles build log_n %0d with a coset table of %0d squares: %0d", log_n,
+               request.factor_squares, build_cycles);
+    end
 
     if (!expect_bad) begin
       expect_tables(index);
       check_buffer(request.stage_buf, ok);
-      if (request.factor_en) check_buffer(request.factor_buf, ok);
+      if (uses_factor_buf(request)) check_buffer(request.factor_buf, ok);
       read_buffer(request.stage_buf, 1'b1);
     end
     if (other_use == OTHER_WRITE) check_buffer(!request.stage_buf, ok);
@@ -524,6 +542,11 @@ module bnt_twiddle_tb;
     build_cycles = ready_cycle - (batch == 0 ? done_cycle : used_cycle);
     $display("twiddle: case %0d: batch %0d ready %0d cycles after %s", index, batch, build_cycles,
              batch == 0 ? "done" : "the previous batch was used");
+    if (batch != 0 && control_mem[index][18]) begin
+      coset_batch_count++;
+      if (build_cycles < coset_cycles_min) coset_cycles_min = build_cycles;
+      if (build_cycles > coset_cycles_max) coset_cycles_max = build_cycles;
+    end
     if (batch != 0) begin
       batch_count++;
       if (build_cycles < batch_cycles_min) batch_cycles_min = build_cycles;
@@ -698,6 +721,9 @@ module bnt_twiddle_tb;
     batch_count = 0;
     batch_cycles_min = '1;
     batch_cycles_max = 0;
+    coset_batch_count = 0;
+    coset_cycles_min = '1;
+    coset_cycles_max = 0;
     compared = 0;
     compared_in = '{0, 0};
     mismatches = 0;
@@ -767,6 +793,13 @@ module bnt_twiddle_tb;
     end else begin
       $display("twiddle: %0d later batch tables, %0d to %0d cycles from use to ready", batch_count,
                batch_cycles_min, batch_cycles_max);
+    end
+    if (coset_batch_count == 0) begin
+      $display("twiddle: no batch table after the first of a coset stream was measured");
+      failed++;
+    end else begin
+      $display("twiddle: %0d of them in coset streams, %0d to %0d cycles from use to ready",
+               coset_batch_count, coset_cycles_min, coset_cycles_max);
     end
     if (stray_factor_ready != 0) begin
       $display("twiddle: %0d cycles of a factor table offered outside a stream",

@@ -73,15 +73,17 @@ def stage_table(field, w, log_n, log_onchip):
     return table
 
 
-def batch_table(field, start, omega, log_onchip, batch, log_wrap):
-    """Entry {t, e} of a batch holds start * omega^((J0 + t) * rev(e)), J0 = 8 (b mod 2^wrap)."""
+def batch_table(field, start, omega, log_onchip, batch, log_wrap, coset=1):
+    """Entry {t, e} of a batch holds start * g^J * omega^(J * rev(e)), J = J0 + t,
+    J0 = 8 (b mod 2^wrap), with g = 1 for a stream without coset factors."""
     column_bits = log_onchip - 3
     first = 8 * (batch % (1 << log_wrap))
     table = []
     for entry in range(1 << log_onchip):
         t, e = entry >> column_bits, entry & ((1 << column_bits) - 1)
         power = (first + t) * bit_reverse(e, column_bits)
-        table.append(field.mont(start * pow(omega, power, field.p) % field.p))
+        value = start * pow(coset, first + t, field.p) * pow(omega, power, field.p)
+        table.append(field.mont(value % field.p))
     return table
 
 
@@ -95,13 +97,22 @@ def factor_table(field, start, step, log_n, log_onchip, bitrev):
     return table
 
 
+def stage_factor_table(field, start, step, squares, log_n, log_onchip, bitrev):
+    """Entry 2^(log_onchip - 1) + i, or + rev(i) with bitrev, holds start * S^i with S the
+    step squared squares times."""
+    base = 1 << (log_onchip - 1)
+    table = factor_table(field, start, pow(step, 1 << squares, field.p), log_n, log_onchip,
+                         bitrev)
+    return {base + entry: value for entry, value in table.items()}
+
+
 def make_cases(field, width, log_onchip, rng):
     p = field.p
     max_log_n = min(24, two_adicity(p), 3 * log_onchip - 6)
     cases = []
 
     def add(name, log_n, root_word, bad, factor=None, stage_buf=0, pre_squares=0, stream=None,
-            stage_root=None):
+            stage_root=None, in_stage=0, factor_squares=0):
         case = {
             "name": name,
             "log_n": log_n,
@@ -122,21 +133,33 @@ def make_cases(field, width, log_onchip, rng):
             "cancel": CANCEL_NONE,
             "event_batch": 0,
             "late": 0,
+            "in_stage": in_stage,
+            "factor_squares": factor_squares,
+            "stream_coset": 0,
         }
         if factor is not None:
             start, step, bitrev = factor
             case.update(factor_en=1, bitrev=bitrev, start=field.mont(start), step=field.mont(step))
-            case["factor"] = factor_table(field, start, step, log_n, log_onchip, bitrev)
+            if not in_stage:
+                case["factor"] = factor_table(field, start, step, log_n, log_onchip, bitrev)
         if not bad:
             w = field.root(log_n) if stage_root is None else stage_root
             case["stage"] = stage_table(field, w, log_n, log_onchip)
+            if in_stage:
+                # the start of a request with a stream goes to the stream alone
+                table_start = 1 if stream is not None else start
+                case["stage"].update(stage_factor_table(field, table_start, step, factor_squares,
+                                                        log_n, log_onchip, bitrev))
         if stream is not None:
             case.update(stream_en=1, start=field.mont(stream["start"]), **stream["control"])
+            coset = stream.get("coset")
+            if coset is not None:
+                case.update(stream_coset=1, step=field.mont(coset))
             if not bad:
                 omega = pow(stream["root"], 1 << stream["control"]["stream_squares"], p)
                 case["batches"] = [
                     batch_table(field, stream["start"], omega, log_onchip, b,
-                                stream["control"]["log_wrap"])
+                                stream["control"]["log_wrap"], 1 if coset is None else coset)
                     for b in range(1 << stream["control"]["log_batches"])]
         cases.append(case)
 
@@ -204,10 +227,30 @@ def make_cases(field, width, log_onchip, rng):
         add(f"log_n {log_onchip} with 1 square", log_onchip, good(log_onchip + 1), False,
             pre_squares=1)
 
+    # coset tables beside the stage tables, built from the step squared first
+    column_bits = log_onchip - 3
+    coset_sizes = sorted({n for n in (1, 2, column_bits, log_onchip - 1) if 1 <= n < log_onchip})
+    for index, n in enumerate(coset_sizes):
+        squares = (0, 1, 3, 5)[index % 4]
+        add(f"coset table in the stage buffer, log_n {n}, {squares} squares", n, good(n), False,
+            (random_element(), random_element(), 0), stage_buf=index % 2, in_stage=1,
+            factor_squares=squares)
+    n = coset_sizes[-1]
+    add(f"coset table in the stage buffer, log_n {n}, start one, bitrev", n, good(n), False,
+        (1, random_element(), 1), stage_buf=1, in_stage=1, factor_squares=2)
+    if max_log_n > column_bits:
+        add(f"coset table in the stage buffer, log_n {column_bits}, "
+            f"{max_log_n - column_bits} squares of the root and the step", column_bits,
+            good(max_log_n), False, (random_element(), random_element(), 0),
+            pre_squares=max_log_n - column_bits, in_stage=1,
+            factor_squares=max_log_n - column_bits)
+    add("log_n 3, bad root with a coset table", 3, good(4), True,
+        (random_element(), random_element(), 0), in_stage=1, factor_squares=1)
+
     # Factor streams of column passes. Long passes are cut to their first batches, which the
     # unit treats as a whole stream.
     def column_pass(n, axis, inverse, log_batches=None, cancel=CANCEL_NONE, event_batch=0,
-                    late=0, name=""):
+                    late=0, name="", coset=None):
         passes = 2 if n <= 2 * log_onchip - 3 else 3
         stride = n - axis * column_bits
         full = n - log_onchip
@@ -226,9 +269,17 @@ def make_cases(field, width, log_onchip, rng):
         kind = "inverse" if inverse else "forward"
         label = (f"stream, {kind} axis {axis} of a {passes}-pass 2^{n} job, "
                  f"{1 << control['log_batches']} of {1 << full} batches{name}")
-        add(label, column_bits, field.mont(w), False, pre_squares=n - column_bits,
-            stream={"root": w, "start": start, "control": control}, stage_buf=axis % 2,
-            stage_root=pow(w, 1 << (n - column_bits), p))
+        stream = {"root": w, "start": start, "control": control}
+        factor = None
+        if coset is not None:
+            # the coset table G^r, G = g^(2^(n - C)), sits beside the stage tables
+            stream["coset"] = coset
+            factor = (1, coset, 0)
+            label += f", coset generator {coset:#x}"
+        add(label, column_bits, field.mont(w), False, factor, pre_squares=n - column_bits,
+            stream=stream, stage_buf=axis % 2, stage_root=pow(w, 1 << (n - column_bits), p),
+            in_stage=int(coset is not None),
+            factor_squares=n - column_bits if coset is not None else 0)
         return cases[-1]
 
     two_pass = min(log_onchip + 2, 2 * log_onchip - 3, max_log_n)
@@ -239,6 +290,18 @@ def make_cases(field, width, log_onchip, rng):
     if three_pass <= max_log_n:
         column_pass(three_pass, 2, False, log_batches=3)
         column_pass(three_pass, 1, True, log_batches=2)
+
+    # coset streams, checked against g^J for several generators
+    if two_pass > log_onchip:
+        column_pass(two_pass, 1, False, coset=random_element())
+        column_pass(two_pass, 1, True, coset=field.generator)
+        column_pass(two_pass, 1, False, log_batches=1, coset=1, name=", generator one")
+        column_pass(two_pass, 1, True, log_batches=1, coset=p - 1, name=", generator minus one")
+    if three_pass <= max_log_n:
+        column_pass(three_pass, 1, False, log_batches=2, coset=random_element())
+        # a coset stream whose columns wrap, as on the second axis
+        column_pass(three_pass, 2, True, log_batches=3, coset=random_element(),
+                    name=", wrapping")
     if two_pass > log_onchip:
         n = two_pass
         column_pass(n, 1, False, log_batches=1, cancel=CANCEL_BUILD, event_batch=1,
@@ -255,6 +318,9 @@ def make_cases(field, width, log_onchip, rng):
                     name=", cancelled in the stage tables")
         add(f"log_n {log_onchip} after a cancelled build", log_onchip, good(log_onchip), False,
             (random_element(), random_element(), 0), 1)
+        column_pass(n, 1, True, log_batches=1, cancel=CANCEL_BUILD, event_batch=0,
+                    coset=random_element(), name=", cancelled while batch 0 is built")
+        add("log_n 3 after a cancelled coset stream", 3, good(3), False, stage_buf=1)
         case = column_pass(n, 1, False, name=", bad root")
         case["root"] = good(column_bits + 1)
         case["bad"] = True
@@ -285,7 +351,8 @@ def main():
     cases = make_cases(field, args.field_w, args.log_onchip, rng)
     entries = 1 << args.log_onchip
 
-    # control word: slot, log_n, stage_buf, factor_en, factor_buf, bitrev, bad
+    # control word: slot, log_n, stage_buf, factor_en, factor_buf, bitrev, bad, factor_in_stage,
+    # factor_squares, stream_coset
     # stream word: pre_squares, stream_en, stream_squares, log_wrap, log_batches, cancel,
     # batch of the cancel or late use, late use
     control = []
@@ -303,7 +370,9 @@ def main():
             batches += table
         control.append(case["slot"] | case["log_n"] << 2 | case["stage_buf"] << 7
                        | case["factor_en"] << 8 | case["factor_buf"] << 9
-                       | case["bitrev"] << 10 | int(case["bad"]) << 11)
+                       | case["bitrev"] << 10 | int(case["bad"]) << 11
+                       | case["in_stage"] << 12 | case["factor_squares"] << 13
+                       | case["stream_coset"] << 18)
         table = case.get("stage", {})
         stage += [table.get(e, 0) for e in range(entries)]
         table = case.get("factor", {})
@@ -321,7 +390,7 @@ def main():
     with open(out / "cases.txt", "w", encoding="ascii") as handle:
         for index, case in enumerate(cases):
             handle.write(f"{index} {case['name']}\n")
-    print(f"twiddle model: {len(cases)} cases in {out}")
+    print(f"twiddle model: {len(cases)} cases, {len(batches) // entries} batch tables in {out}")
 
 
 if __name__ == "__main__":

@@ -43,7 +43,8 @@ module bnt_agen
   localparam int unsigned ELEMENTS = 1 << LOG_ONCHIP;
   localparam int unsigned LOG_LANES = $clog2(LANES);
   localparam int unsigned LANE_W = LOG_LANES > 0 ? LOG_LANES : 1;
-  localparam int unsigned PASS_W = $clog2(LOG_ONCHIP + 3);
+  localparam int unsigned PASS_W = $clog2(LOG_ONCHIP + 5);
+  localparam logic [ADDR_W-1:0] COSET_BASE = ADDR_W'(1) << (LOG_ONCHIP - 1);
   localparam int unsigned LANE_OPS_W = 3;
 
   if (LANES != 1 && LANES != 2 && LANES != 4) begin : g_lanes_check
@@ -53,6 +54,7 @@ module bnt_agen
   // pass layout: group bits, lane offsets and twiddle sharing
   typedef struct packed {
     logic                         scale;
+    logic                         coset;
     logic                         factor_wait;
     logic [LOG_N_W-1:0]           stage;
     logic [ADDR_W-1:0]            mask;
@@ -69,6 +71,7 @@ module bnt_agen
     logic                         has_dep;
     logic [ADDR_W-1:0]            dep;
     logic                         scale;
+    logic                         coset;
     logic                         factor_wait;
     logic                         ends_pass;
     logic [LANES-1:0]             lane_on;
@@ -88,9 +91,10 @@ module bnt_agen
   } issued_t;
 
   // verilator lint_off UNUSEDSIGNAL
+  // coset_pre, pre_scale, the stages, post_scale, coset_post
   function automatic logic [PASS_W-1:0] pass_count(input cmp_req_t req);
-    return PASS_W'(req.pre_scale) + PASS_W'(req.post_scale) +
-        (req.skip_stages ? PASS_W'(1'b0) : PASS_W'(req.log_m));
+    return PASS_W'(req.coset_pre) + PASS_W'(req.pre_scale) + PASS_W'(req.post_scale) +
+        PASS_W'(req.coset_post) + (req.skip_stages ? PASS_W'(1'b0) : PASS_W'(req.log_m));
   endfunction
 
   function automatic logic [1:0] residue3(input logic [LOG_N_W-1:0] value);
@@ -151,12 +155,18 @@ module bnt_agen
     logic [1:0] lane_bits;
     logic [1:0] lane_shared;
     logic [1:0] stage_residue;
+    logic [PASS_W-1:0] passes_before;
+    logic [ADDR_W-1:0] coset_mask;
     logic stage_pass;
+    logic coset_pass;
 
     elements_mask = ~({ADDR_W{1'b1}} << req.log_n);
-    stage_index = pass - PASS_W'(req.pre_scale);
-    stage_pass = !req.skip_stages && !(req.pre_scale && pass == '0) &&
-        stage_index < PASS_W'(req.log_m);
+    coset_mask = ~({ADDR_W{1'b1}} << req.log_m);
+    passes_before = PASS_W'(req.coset_pre) + PASS_W'(req.pre_scale);
+    stage_index = pass - passes_before;
+    stage_pass = !req.skip_stages && pass >= passes_before && stage_index < PASS_W'(req.log_m);
+    coset_pass = (req.coset_pre && pass == '0) ||
+        (req.coset_post && pass == pass_count(req) - PASS_W'(1'b1));
     stage = req.dif ? req.log_m - LOG_N_W'(1'b1) - LOG_N_W'(stage_index) : LOG_N_W'(stage_index);
 
     // the extra bits take the two residues mod 3 that the pair bit leaves
@@ -170,7 +180,8 @@ module bnt_agen
 
     layout = '0;
     layout.scale = !stage_pass;
-    layout.factor_wait = !stage_pass && req.scale_table && req.factor_wait;
+    layout.coset = coset_pass;
+    layout.factor_wait = !stage_pass && !coset_pass && req.scale_table && req.factor_wait;
     layout.stage = stage;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       if (stage_pass) begin
@@ -181,12 +192,15 @@ module bnt_agen
         lane_shared = lane_bits & extra_below;
         layout.twiddle_source[lane] = lane_shared[LANE_W-1:0];
       end else begin
+        // lanes past a coset table shorter than the group share its entries
         layout.lane_offset[lane] = ADDR_W'(lane);
-        layout.twiddle_source[lane] = LANE_W'(lane);
+        layout.twiddle_source[lane] = coset_pass ? LANE_W'(ADDR_W'(lane) & coset_mask) :
+            LANE_W'(lane);
       end
       layout.lane_on[lane] = (layout.lane_offset[lane] & ~elements_mask) == '0;
       layout.twiddle_read[lane] = layout.lane_on[lane] &&
-          (stage_pass ? layout.twiddle_source[lane] == LANE_W'(lane) : req.scale_table);
+          (stage_pass || coset_pass ? layout.twiddle_source[lane] == LANE_W'(lane) :
+           req.scale_table);
       layout.mask |= layout.lane_offset[lane] & elements_mask;
     end
     if (stage_pass) layout.pair = ADDR_W'(1'b1) << stage;
@@ -231,13 +245,16 @@ module bnt_agen
   always_comb begin
     logic [ADDR_W-1:0] base;
     logic [ADDR_W-1:0] stage_low;
+    logic [ADDR_W-1:0] coset_low;
     base = deposit(gen_group_r, gen_layout_r.mask);
     stage_low = ~({ADDR_W{1'b1}} << gen_layout_r.stage);
+    coset_low = ~({ADDR_W{1'b1}} << req_r.log_m);
     gen_group = '0;
     gen_group.pass = gen_pass_r;
     gen_group.has_dep = gen_has_prev_r;
     gen_group.dep = extract(base | gen_layout_r.mask, gen_prev_mask_r);
     gen_group.scale = gen_layout_r.scale;
+    gen_group.coset = gen_layout_r.coset;
     gen_group.factor_wait = gen_layout_r.factor_wait;
     gen_group.ends_pass = gen_group_r == gen_layout_r.last_group;
     gen_group.lane_on = gen_layout_r.lane_on;
@@ -246,8 +263,13 @@ module bnt_agen
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       gen_group.addr_a[lane] = base | gen_layout_r.lane_offset[lane];
       gen_group.addr_b[lane] = gen_group.addr_a[lane] | gen_layout_r.pair;
-      gen_group.twiddle_addr[lane] = gen_layout_r.scale ? gen_group.addr_a[lane] :
-          gen_layout_r.pair | (gen_group.addr_a[lane] & stage_low);
+      if (gen_layout_r.coset) begin
+        gen_group.twiddle_addr[lane] = COSET_BASE | (gen_group.addr_a[lane] & coset_low);
+      end else if (gen_layout_r.scale) begin
+        gen_group.twiddle_addr[lane] = gen_group.addr_a[lane];
+      end else begin
+        gen_group.twiddle_addr[lane] = gen_layout_r.pair | (gen_group.addr_a[lane] & stage_low);
+      end
     end
   end
 
@@ -373,7 +395,7 @@ module bnt_agen
       twr_valid_nxt[lane] = issue && cand_r.twiddle_read[lane];
     end
     issued_nxt.scale = cand_r.scale;
-    issued_nxt.use_const = cand_r.scale && !req_r.scale_table;
+    issued_nxt.use_const = cand_r.scale && !cand_r.coset && !req_r.scale_table;
     lane_on_nxt = issue ? cand_r.lane_on : '0;
     issued_nxt.addr_a = cand_r.addr_a;
     issued_nxt.addr_b = cand_r.addr_b;
@@ -404,7 +426,7 @@ module bnt_agen
       o_crd_addr[2*lane+1] <= cand_r.addr_b[lane];
     end
     o_twr_addr <= cand_r.twiddle_addr;
-    o_twr_buf  <= cand_r.scale ? req_r.factor_buf : req_r.stage_buf;
+    o_twr_buf  <= cand_r.scale && !cand_r.coset ? req_r.factor_buf : req_r.stage_buf;
   end
 
   // lane-side control waits out the read latency
@@ -573,5 +595,8 @@ module bnt_agen
   a_log_m_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       accept && !i_cmp.skip_stages |-> i_cmp.log_m <= i_cmp.log_n);
+  a_coset_table_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      accept && (i_cmp.coset_pre || i_cmp.coset_post) |-> i_cmp.log_m < LOG_N_W'(LOG_ONCHIP));
 
 endmodule

@@ -40,6 +40,7 @@ module bnt_twiddle
   localparam logic [FIELD_W-1:0] MONT_ONE = FIELD_W'(r_mod_p(MODULUS, FIELD_W));
   localparam logic [FIELD_W-1:0] MONT_MINUS_ONE = FIELD_W'(mont_minus_one(MODULUS, FIELD_W));
   localparam logic [FIELD_W-1:0] P = FIELD_W'(MODULUS);
+  localparam logic [ENTRY_W-1:0] STAGE_FACTOR_BASE = ENTRY_W'(1) << (LOG_ONCHIP - 1);
 
   typedef struct packed {
     logic                  write;
@@ -108,6 +109,8 @@ module bnt_twiddle
   logic bad_r;
   logic bad_nxt;
   logic [ENTRY_W-1:0] top_bit;
+  logic [ENTRY_W-1:0] factor_base;
+  opa_sel_e factor_opa;
 
   // issue
   logic issue;
@@ -169,14 +172,18 @@ module bnt_twiddle
   assign issue_ready = since_issue_r == GAP_W'(TW_DEP_GAP);
   assign round_ready = since_round_r == GAP_W'(TW_DEP_GAP);
   assign top_bit = ENTRY_W'(1'b1) << top_r;
+  assign factor_base = req_r.factor_in_stage ? STAGE_FACTOR_BASE : '0;
+  // a request with a stream takes its start there, so its factor table starts from one
+  assign factor_opa = req_r.stream_en ? OPA_ONE : OPA_START;
   assign range_bad = above_r || hi_gt_r || (hi_eq_r && lo_ge_r);
   assign stream_start = state_r == TW_DONE && req_r.stream_en && !bad_r && !i_cancel;
 
   // table entry of a ladder index
   always_comb begin
     if (factor_phase_r) begin
-      ladder_src = req_r.factor_bitrev ? reverse(k_r, rounds_r) : k_r;
-      ladder_dst = req_r.factor_bitrev ? reverse(round_bit_r | k_r, rounds_r) : round_bit_r | k_r;
+      ladder_src = factor_base | (req_r.factor_bitrev ? reverse(k_r, rounds_r) : k_r);
+      ladder_dst = factor_base |
+          (req_r.factor_bitrev ? reverse(round_bit_r | k_r, rounds_r) : round_bit_r | k_r);
     end else begin
       ladder_src = top_bit | k_r;
       ladder_dst = top_bit | round_bit_r | k_r;
@@ -214,7 +221,7 @@ module bnt_twiddle
         entry: ladder_dst,
         stream: '0
     };
-    if (factor_phase_r) issue_tag.buf_sel = req_r.factor_buf;
+    if (factor_phase_r && !req_r.factor_in_stage) issue_tag.buf_sel = req_r.factor_buf;
 
     case (state_r)
       TW_IDLE: begin
@@ -266,7 +273,8 @@ module bnt_twiddle
           issue_opb = OPB_POWER;
           issue_tag.write = 1'b0;
           issue_tag.capture = 1'b1;
-          issue_tag.check = req_r.log_n == LOG_N_W'(1'b1) && squares_r == (LOG_N_W + 1)'(1'b1);
+          issue_tag.check = !factor_phase_r && req_r.log_n == LOG_N_W'(1'b1) &&
+              squares_r == (LOG_N_W + 1)'(1'b1);
           squares_nxt = squares_r - 1'b1;
           if (squares_r == (LOG_N_W + 1)'(1'b1)) state_nxt = TW_LADDER;
         end
@@ -277,9 +285,9 @@ module bnt_twiddle
       TW_LADDER: begin
         if (init_pending_r) begin
           issue = 1'b1;
-          issue_opa = factor_phase_r ? OPA_START : OPA_ONE;
+          issue_opa = factor_phase_r ? factor_opa : OPA_ONE;
           issue_opb = OPB_ONE;
-          issue_tag.entry = factor_phase_r ? '0 : top_bit;
+          issue_tag.entry = factor_phase_r ? factor_base : top_bit;
           init_pending_nxt = 1'b0;
         end else if (round_r == rounds_r) begin
           state_nxt = factor_phase_r ? TW_DRAIN : TW_STAGE_DRAIN;
@@ -295,7 +303,7 @@ module bnt_twiddle
               issue_tag.check = !factor_phase_r && round_r == rounds_r - 1'b1;
             end else begin
               // the last factor round needs no further power
-              issue_opa = OPA_START;
+              issue_opa = factor_opa;
               k_nxt = k_r + 1'b1;
               if (k_r + 1'b1 == round_bit_r) begin
                 k_nxt = '0;
@@ -307,7 +315,7 @@ module bnt_twiddle
           end
         end else begin
           issue = 1'b1;
-          if (k_r == '0) issue_opa = factor_phase_r ? OPA_START : OPA_ONE;
+          if (k_r == '0) issue_opa = factor_phase_r ? factor_opa : OPA_ONE;
           k_nxt = k_r + 1'b1;
           if (k_r + 1'b1 == round_bit_r) begin
             k_nxt = '0;
@@ -397,9 +405,11 @@ module bnt_twiddle
       state_nxt = state_r == TW_DONE ? TW_IDLE : TW_CANCEL;
     end
 
-    // factor ladder set-up
+    // factor ladder set-up, the step squared first when asked
     if (load_step) begin
       factor_phase_nxt = 1'b1;
+      squares_nxt = {1'b0, req_r.factor_squares};
+      if (state_nxt == TW_LADDER && req_r.factor_squares != '0) state_nxt = TW_SQUARE;
       rounds_nxt = (req_r.log_n > LOG_N_W'(LOG_ONCHIP)) ? ROUND_W'(LOG_ONCHIP) :
           ROUND_W'(req_r.log_n);
       round_nxt = '0;
@@ -513,6 +523,8 @@ module bnt_twiddle
       .i_start        (stream_start),
       .i_root         (req_r.root[FIELD_W-1:0]),
       .i_factor_start (req_r.factor_start[FIELD_W-1:0]),
+      .i_coset        (req_r.stream_coset),
+      .i_coset_step   (req_r.factor_step[FIELD_W-1:0]),
       .i_squares      (req_r.stream_squares),
       .i_log_wrap     (req_r.stream_log_wrap),
       .i_log_batches  (req_r.stream_log_batches),
@@ -622,8 +634,20 @@ module bnt_twiddle
 
   a_stream_buffer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      accept && i_req.stream_en |-> i_req.factor_buf != i_req.stage_buf && !i_req.factor_en)
+      accept && i_req.stream_en |-> i_req.factor_buf != i_req.stage_buf &&
+      (!i_req.factor_en || i_req.factor_in_stage))
   else $error("factor stream into the stage buffer or over a factor table");
+
+  a_stage_factor_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      accept && i_req.factor_en && i_req.factor_in_stage |->
+      i_req.log_n < LOG_N_W'(LOG_ONCHIP))
+  else $error("factor table of 2^%0d entries beside the stage tables", i_req.log_n);
+
+  a_coset_stream :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      accept && i_req.stream_coset |-> i_req.stream_en)
+  else $error("coset factors without a stream");
 
   a_factor_ready_in_stream :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stream_ready |-> state_r == TW_STREAM)
@@ -641,7 +665,7 @@ module bnt_twiddle
 
   a_factor_buffer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      accept && i_req.factor_en |-> i_req.factor_buf != i_req.stage_buf)
+      accept && i_req.factor_en && !i_req.factor_in_stage |-> i_req.factor_buf != i_req.stage_buf)
   else $error("factor table and stage tables in one buffer");
 
   a_drained_when_idle :

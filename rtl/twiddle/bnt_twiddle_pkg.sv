@@ -36,6 +36,7 @@ package bnt_twiddle_pkg;
   // factor stream
   typedef enum logic [2:0] {
     STREAM_IDLE,
+    STREAM_COSET,
     STREAM_SQUARE,
     STREAM_BASE,
     STREAM_UPDATE,
@@ -60,15 +61,18 @@ package bnt_twiddle_pkg;
 
   // Power memory slots, eight each, indexed by transform. The ladder powers alternate between
   // the two ping slots from round to round.
-  localparam int unsigned POWER_ADDR_W = 5;
-  localparam logic [1:0] SLOT_PING0 = 2'd0;
-  localparam logic [1:0] SLOT_PING1 = 2'd1;
-  localparam logic [1:0] SLOT_OMEGA = 2'd2;
-  localparam logic [1:0] SLOT_BASE = 2'd3;
+  localparam int unsigned POWER_ADDR_W = 6;
+  localparam logic [2:0] SLOT_PING0 = 3'd0;
+  localparam logic [2:0] SLOT_PING1 = 3'd1;
+  localparam logic [2:0] SLOT_OMEGA = 3'd2;
+  localparam logic [2:0] SLOT_BASE = 3'd3;
+  localparam logic [2:0] SLOT_COSET_BASE = 3'd4;
+  localparam logic [2:0] SLOT_COSET = 3'd5;
 
   typedef struct packed {
     logic                    power_write;
     logic                    step_capture;
+    logic                    start_capture;
     logic [POWER_ADDR_W-1:0] power_addr;
   } stream_tag_t;
 

@@ -13,6 +13,8 @@ module bnt_twiddle_stream
     input  logic               i_start,
     input  logic [FIELD_W-1:0] i_root,
     input  logic [FIELD_W-1:0] i_factor_start,
+    input  logic               i_coset,
+    input  logic [FIELD_W-1:0] i_coset_step,
     input  logic [LOG_N_W-1:0] i_squares,
     input  logic [LOG_N_W-1:0] i_log_wrap,
     input  logic [LOG_N_W-1:0] i_log_batches,
@@ -44,6 +46,8 @@ module bnt_twiddle_stream
   localparam int unsigned GAP_W = $clog2(TW_DEP_GAP + 1);
   localparam int unsigned BATCH_W = MAX_LOG_N_LIMIT;
   localparam int unsigned TRANSFORMS = 1 << TILE_LOG_W;
+  // coset set-up: the eight column starts, then three squares of the generator
+  localparam int unsigned COSET_ISSUES = TRANSFORMS + TILE_LOG_W;
   localparam logic [FIELD_W-1:0] MONT_ONE = FIELD_W'(r_mod_p(MODULUS, FIELD_W));
 
   // A ladder read sits no earlier in its round than the write it depends on sat in the round
@@ -92,8 +96,9 @@ module bnt_twiddle_stream
   logic last_k;
   logic last_batch;
   logic wrap;
-  logic [1:0] power_slot;
-  logic [1:0] next_slot;
+  logic [2:0] power_slot;
+  logic [2:0] next_slot;
+  logic reload_root;
 
   stream_opa_e sel_a;
   stream_opb_e sel_b;
@@ -114,6 +119,7 @@ module bnt_twiddle_stream
   logic [FIELD_W-1:0] power_rdata;
   logic [FIELD_W-1:0] power_data_r;
   logic [FIELD_W-1:0] step_r;
+  logic [FIELD_W-1:0] start_r;
 
   assign issue_ready = since_issue_r == GAP_W'(TW_DEP_GAP);
   assign round_ready = since_round_r == GAP_W'(TW_DEP_GAP) &&
@@ -139,6 +145,7 @@ module bnt_twiddle_stream
     round_open_nxt = round_open_r;
     batch_nxt = batch_r;
     round_start = 1'b0;
+    reload_root = 1'b0;
     o_issue = 1'b0;
     o_issue_table = 1'b0;
     o_issue_src = '0;
@@ -153,7 +160,38 @@ module bnt_twiddle_stream
       STREAM_IDLE: begin
         if (i_start) begin
           squares_nxt = i_squares;
-          state_nxt   = STREAM_SQUARE;
+          chain_nxt   = '0;
+          state_nxt   = i_coset ? STREAM_COSET : STREAM_SQUARE;
+        end
+      end
+
+      // Column starts F g^t into the coset base slots while the step register holds g, then
+      // g^8 into the start register, which the coset updates take in place of F.
+      STREAM_COSET: begin
+        if (issue_ready) begin
+          if (chain_r == (TILE_LOG_W + 1)'(COSET_ISSUES)) begin
+            reload_root = 1'b1;
+            chain_nxt   = '0;
+            state_nxt   = STREAM_SQUARE;
+          end else begin
+            o_issue   = 1'b1;
+            chain_nxt = chain_r + 1'b1;
+            if (chain_r < (TILE_LOG_W + 1)'(TRANSFORMS)) begin
+              if (chain_r == '0) sel_a = SA_START;
+              else begin
+                sel_a = SA_POWER;
+                sel_b = SB_STEP;
+                power_raddr = {SLOT_COSET_BASE, TILE_LOG_W'(chain_r - 1'b1)};
+              end
+              o_issue_tag.power_write = 1'b1;
+              o_issue_tag.power_addr  = {SLOT_COSET_BASE, chain_r[TILE_LOG_W-1:0]};
+            end else begin
+              sel_a = SA_STEP;
+              sel_b = SB_STEP;
+              if (chain_r == (TILE_LOG_W + 1)'(COSET_ISSUES - 1)) o_issue_tag.start_capture = 1'b1;
+              else o_issue_tag.step_capture = 1'b1;
+            end
+          end
         end
       end
 
@@ -207,10 +245,17 @@ module bnt_twiddle_stream
           entry_half_nxt = 1'b1;
         end else begin
           sel_a = SA_START;
-          o_issue_write = 1'b1;
-          o_issue_entry = {transform_r, COLUMN_W'(0)};
+          if (i_coset) begin
+            sel_a = wrap ? SA_POWER : SA_START;
+            sel_b = wrap ? SB_ONE : SB_POWER;
+            power_raddr = {wrap ? SLOT_COSET_BASE : SLOT_COSET, transform_r};
+            o_issue_tag.power_write = 1'b1;
+            o_issue_tag.power_addr = {SLOT_COSET, transform_r};
+          end
+          o_issue_write  = 1'b1;
+          o_issue_entry  = {transform_r, COLUMN_W'(0)};
           entry_half_nxt = 1'b0;
-          transform_nxt = transform_r + 1'b1;
+          transform_nxt  = transform_r + 1'b1;
           if (transform_r == TILE_LOG_W'(TRANSFORMS - 1)) begin
             round_nxt = '0;
             k_nxt = '0;
@@ -326,8 +371,14 @@ module bnt_twiddle_stream
   end
 
   always_ff @(posedge i_clk) begin
-    if (state_r == STREAM_IDLE && i_start) step_r <= i_root;
+    if (state_r == STREAM_IDLE && i_start) step_r <= i_coset ? i_coset_step : i_root;
+    else if (reload_root) step_r <= i_root;
     else if (i_product_valid && i_product_tag.step_capture) step_r <= i_product;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == STREAM_IDLE && i_start) start_r <= i_factor_start;
+    else if (i_product_valid && i_product_tag.start_capture) start_r <= i_product;
   end
 
   bnt_ram_1r1w #(
@@ -348,7 +399,7 @@ module bnt_twiddle_stream
     case (p2_sel_a_r)
       SA_TABLE: o_operand_a = i_table_data;
       SA_ONE:   o_operand_a = MONT_ONE;
-      SA_START: o_operand_a = i_factor_start;
+      SA_START: o_operand_a = start_r;
       SA_POWER: o_operand_a = power_data_r;
       SA_STEP:  o_operand_a = step_r;
       default:  o_operand_a = MONT_ONE;
@@ -367,11 +418,13 @@ module bnt_twiddle_stream
 `ifndef SYNTHESIS
   logic [(1<<POWER_ADDR_W)-1:0] power_pending_r;
   logic step_pending_r;
+  logic start_pending_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       power_pending_r <= '0;
       step_pending_r  <= 1'b0;
+      start_pending_r <= 1'b0;
     end else begin
       if (iss_valid_r && iss_tag_r.power_write) power_pending_r[iss_tag_r.power_addr] <= 1'b1;
       if (i_product_valid && i_product_tag.power_write) begin
@@ -379,6 +432,8 @@ module bnt_twiddle_stream
       end
       if (iss_valid_r && iss_tag_r.step_capture) step_pending_r <= 1'b1;
       else if (i_product_valid && i_product_tag.step_capture) step_pending_r <= 1'b0;
+      if (iss_valid_r && iss_tag_r.start_capture) start_pending_r <= 1'b1;
+      else if (i_product_valid && i_product_tag.start_capture) start_pending_r <= 1'b0;
     end
   end
 
@@ -396,9 +451,20 @@ module bnt_twiddle_stream
       iss_valid_r && (iss_sel_a_r == SA_STEP || iss_sel_b_r == SB_STEP) |-> !step_pending_r)
   else $error("step register read before its product returns");
 
+  a_start_read_after_capture :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      iss_valid_r && iss_sel_a_r == SA_START |-> !start_pending_r)
+  else $error("start register read before its product returns");
+
+  a_root_reload :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      reload_root |-> !step_pending_r && !(i_product_valid && i_product_tag.step_capture))
+  else $error("root reloaded while a square of the generator is in flight");
+
   a_ready_drained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_factor_ready |-> !iss_valid_r && power_pending_r == '0 && !step_pending_r)
+      o_factor_ready |-> !iss_valid_r && power_pending_r == '0 && !step_pending_r &&
+      !start_pending_r)
   else $error("batch table offered with products in flight");
 
   a_used_when_ready :
