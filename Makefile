@@ -82,7 +82,7 @@ test: test-model test-units test-top
 test-model:
 	$(PYTHON) -m pytest -q dv/model
 
-test-units: test-mul test-lane test-twiddle test-agen test-dma
+test-units: test-mul test-lane test-twiddle test-agen test-dma test-reversal
 
 test-mul: $(addprefix test-mul-,$(MUL_WIDTHS))
 
@@ -164,6 +164,26 @@ test-dma-%:
 	  -GFIELD_W=$* "-GMODULUS=256'h$(subst 0x,,$(MUL_MODULUS_$*))" \
 	  > $(BUILD)/dma/$*/sim.log 2>&1 || (tail -20 $(BUILD)/dma/$*/sim.log; false)
 	grep -E '^dma test passed, [1-9][0-9]* loads' $(BUILD)/dma/$*/sim.log
+
+# bit-reversal pass with the dma units and the scratchpad: scratchpad size, and a rate run at
+# 2^14 elements with a 2^12-element scratchpad
+REVERSAL_BUILDS := 4 5 6 7 8
+REVERSAL_SIM = $(call SIM_RUN,bnt_reversal_tb,bnt_seq_bitrev bnt_dma_rd bnt_dma_wr,$(SEED)) \
+  -F dv/reversal/tb.f
+test-reversal: $(addprefix test-reversal-,$(REVERSAL_BUILDS)) test-reversal-rate
+
+test-reversal-rate:
+	mkdir -p $(BUILD)/reversal/rate
+	$(REVERSAL_SIM) -GLOG_ONCHIP=12 -GRATE_LOG_N=14 +rate \
+	  > $(BUILD)/reversal/rate/sim.log 2>&1 || (tail -20 $(BUILD)/reversal/rate/sim.log; false)
+	grep -E '^perf: ' $(BUILD)/reversal/rate/sim.log
+	grep -E '^reversal test passed, [1-9][0-9]* jobs' $(BUILD)/reversal/rate/sim.log
+
+test-reversal-%:
+	mkdir -p $(BUILD)/reversal/$*
+	$(REVERSAL_SIM) -GLOG_ONCHIP=$* > $(BUILD)/reversal/$*/sim.log 2>&1 || \
+	  (tail -20 $(BUILD)/reversal/$*/sim.log; false)
+	grep -E '^reversal test passed, [1-9][0-9]* jobs' $(BUILD)/reversal/$*/sim.log
 
 test-top:
 	$(PYTHON) dv/run_top.py --out $(BUILD)/top --jobs $(JOBS) --seed $(SEED) \

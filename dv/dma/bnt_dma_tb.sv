@@ -8,6 +8,8 @@ module bnt_dma_tb;
   parameter int unsigned STORES = 40;
   parameter int unsigned FETCHES = 40;
   parameter int unsigned STATUS_WRITES = 40;
+  parameter int unsigned GROUP_LOADS = 120;
+  parameter int unsigned GROUP_STORES = 80;
 
   localparam int unsigned ELEMS = 1 << LOG_ONCHIP;
   localparam int unsigned TARGETS = 4;
@@ -24,6 +26,11 @@ module bnt_dma_tb;
   localparam int unsigned TAG_TURNAROUND = 4;
   localparam int unsigned DATA_TAGS = 31;
   localparam int unsigned RATE_TILE_LOADS = 8;
+  // back-to-back stores: requests, the open-store limit and the 32-beat groups of the rate run
+  localparam int unsigned STREAM_STORES = 60;
+  localparam int unsigned OPEN_STORES = 3;
+  localparam int unsigned RATE_GROUPS = 24;
+  localparam int unsigned RATE_B_LATENCY = 150;
 
   typedef struct {
     logic [AXI_ID_W-1:0]   id;
@@ -68,6 +75,8 @@ module bnt_dma_tb;
     logic                  tile;
     int unsigned           log_rows;
     int unsigned           log_pitch;
+    int unsigned           tile_shrink;
+    int unsigned           spad_base;
     int unsigned           index_base;
     longint unsigned       span;
     status_code_e          code;
@@ -188,8 +197,25 @@ module bnt_dma_tb;
   int unsigned store_err_pct;
   int unsigned straddle_pct;
   bit errors_high;
+  int unsigned group_pct;
   int unsigned load_errs_high;
   int unsigned store_errs_high;
+
+  // back-to-back stores, checked in order as their done events come
+  load_t stream_pending[$];
+  int unsigned stream_buffer[$];
+  bit stream_on;
+  int unsigned stream_accepted;
+  int unsigned stream_done;
+  int unsigned stream_reads;
+  int unsigned stream_reads_seen;
+  int unsigned stream_open_max;
+  int unsigned stream_checked;
+  int unsigned stream_err;
+  int unsigned stream_err_overlap;
+  logic [AXI_DATA_W-1:0] guard_mem[logic [AXI_ADDR_W-1:0]];
+  logic [AXI_ADDR_W-1:0] b_shown_addr;
+  logic [AXI_ADDR_W-1:0] b_log_addr[$];
 
   // scratchpad and twiddle buffers
   logic [FIELD_W-1:0] load_mem[TARGETS][ELEMS];
@@ -218,6 +244,13 @@ module bnt_dma_tb;
   int unsigned tile_stores;
   int unsigned tile_stores_err;
   int unsigned tile_bursts_checked;
+  int unsigned group_loads_checked;
+  int unsigned group_loads_nc;
+  int unsigned group_loads_err;
+  int unsigned group_stores_checked;
+  int unsigned group_stores_err;
+  // requests per direction, tile_shrink and bitrev
+  int unsigned group_kinds[2][3][2];
 
   bnt_dma_rd #(
       .LOG_ONCHIP(LOG_ONCHIP),
@@ -411,10 +444,14 @@ module bnt_dma_tb;
   endfunction
 
   // element k of a request in bus order: its offset in elements from the request address and
-  // its scratchpad address. Column j of tile row r is element 8r + j.
+  // its scratchpad address. Column j of tile row r is element r * 2^(3 - tile_shrink) + j.
+  function automatic int unsigned row_elems(input load_t x);
+    return 8 >> x.tile_shrink;
+  endfunction
+
   function automatic int unsigned req_offset(input load_t x, input int unsigned k);
     if (!x.tile) return k;
-    return (k / 8) * (1 << x.log_pitch) + k % 8;
+    return (k / row_elems(x)) * (1 << x.log_pitch) + k % row_elems(x);
   endfunction
 
   function automatic logic [AXI_ADDR_W-1:0] req_addr(input load_t x, input int unsigned k);
@@ -422,8 +459,14 @@ module bnt_dma_tb;
   endfunction
 
   function automatic int unsigned req_spad(input load_t x, input int unsigned k);
-    if (x.tile) return (k % 8) * (1 << x.log_rows) + k / 8;
-    return x.bitrev ? rev(k, x.log_n) : k;
+    int unsigned r;
+    int unsigned j;
+    r = k / row_elems(x);
+    j = k % row_elems(x);
+    if (x.tile && x.bitrev)
+      return x.spad_base + rev(r, x.log_rows) * (1 << x.log_rows) + rev(j, x.log_rows);
+    if (x.tile) return x.spad_base + j * (1 << x.log_rows) + r;
+    return x.spad_base + (x.bitrev ? rev(k, x.log_n) : k);
   endfunction
 
   // first element above the 4 GiB boundary inside a request, if any
@@ -531,6 +574,7 @@ module bnt_dma_tb;
       aws.delete();
       wbeats.delete();
       bresps.delete();
+      b_log_addr.delete();
       wbursts_complete = 0;
       awready <= 1'b0;
       wready  <= 1'b0;
@@ -595,6 +639,7 @@ module bnt_dma_tb;
       if (!bvalid || bready) begin
         int unsigned eligible[$];
         eligible.delete();
+        if (bvalid) b_log_addr.push_back(b_shown_addr);
         bvalid <= 1'b0;
         foreach (bresps[k]) begin
           bit first;
@@ -607,6 +652,7 @@ module bnt_dma_tb;
           k = eligible[$urandom_range(eligible.size()-1)];
           bvalid <= 1'b1;
           bid    <= bresps[k].id;
+          b_shown_addr <= bresps[k].addr;
           bresp  <= bresps[k].resp;
           if (bresps[k].resp != AXI_RESP_OKAY) begin
             write_error_log.push_back(bresps[k].addr);
@@ -684,7 +730,7 @@ module bnt_dma_tb;
     end
   end
 
-  // bursts of a request in issue order: one four-beat burst per tile row, and linear bursts
+  // bursts of a request in issue order: one burst per tile row, and linear bursts
   // that follow each other without a gap. A request cut short by an error may stop early.
   task automatic check_bursts(input load_t x, input bit write, input bit complete);
     logic [AXI_ADDR_W-1:0] expected;
@@ -701,15 +747,18 @@ module bnt_dma_tb;
       if (addr < x.base || addr >= x.base + x.span) continue;
       if (x.tile) begin
         expected = x.base + 32 * (longint'(bursts) << x.log_pitch);
-        if (bursts >= rows || addr != expected || len != 4) begin
+        if (bursts >= rows || addr != expected || len != row_elems(x) / 2) begin
           error($sformatf(
-                "%s burst %0d of the tile at %h: %h, %0d beats, expected %h, 4 beats",
+                "%s burst %0d of the tile at %h: %h, %0d beats, expected %h, %0d beats",
                 write ? "write" : "read",
                 bursts,
                 x.base,
                 addr,
                 len,
-                expected
+                expected,
+                row_elems(
+                    x
+                ) / 2
                 ));
           return;
         end
@@ -749,6 +798,7 @@ module bnt_dma_tb;
     if (x.code == ST_AXI_ERROR) begin
       loads_err++;
       if (x.tile) tile_loads_err++;
+      if (is_group(x)) group_loads_err++;
       expected_addr = '1;
       error_cycle   = 0;
       foreach (read_error_log[k]) begin
@@ -776,12 +826,13 @@ module bnt_dma_tb;
     if (x.code == ST_NON_CANONICAL) begin
       loads_nc++;
       if (x.tile) tile_loads_nc++;
+      if (is_group(x)) group_loads_nc++;
     end
     if (ld_done.status.index != x.index) begin
       error($sformatf("load index %0d, expected %0d", ld_done.status.index, x.index));
     end
     for (int a = 0; a < ELEMS; a++) begin
-      if (a >= n && load_count[x.target][a] != 0)
+      if ((a < x.spad_base || a >= x.spad_base + n) && load_count[x.target][a] != 0)
         error($sformatf("write outside the vector at %0d", a));
     end
     for (int k = 0; k < n; k++) begin
@@ -803,9 +854,30 @@ module bnt_dma_tb;
     end
     loads_checked_data++;
     if (x.tile) tile_loads_checked++;
+    if (is_group(x)) group_loads_checked++;
   endtask
 
   // request layout, drawn at random
+
+  // a tile request other than a full column batch
+  function automatic bit is_group(input load_t x);
+    return x.tile &&
+        (x.tile_shrink != 0 || x.spad_base != 0 || x.bitrev || x.log_rows != LOG_ONCHIP - 3);
+  endfunction
+
+  // Rows of 2^(3 - tile_shrink) elements, at any spad_base of the request's alignment. A bitrev
+  // group is square, otherwise the row count is free up to the buffer size.
+  function automatic void plan_group(inout load_t x);
+    x.tile_shrink = $urandom_range(2);
+    x.bitrev = chance(50);
+    x.log_rows = x.bitrev ? 3 - x.tile_shrink : $urandom_range(LOG_ONCHIP - 3 + x.tile_shrink);
+    x.log_n = x.log_rows + 3 - x.tile_shrink;
+    x.spad_base = $urandom_range((1 << (LOG_ONCHIP - x.log_n)) - 1) << x.log_n;
+    x.log_pitch = $urandom_range(3, 0) == 0 ? 3 - x.tile_shrink + $urandom_range(2) :
+        random_pitch();
+    if (x.log_pitch < 3 - x.tile_shrink) x.log_pitch = 3 - x.tile_shrink;
+    if (x.log_rows + x.log_pitch > MAX_LOG_N_LIMIT) x.log_pitch = MAX_LOG_N_LIMIT - x.log_rows;
+  endfunction
 
   function automatic void plan_request(inout load_t x, input bit tile, input bit full_size);
     int unsigned max_offset;
@@ -814,7 +886,10 @@ module bnt_dma_tb;
     x.log_rows = tile ? LOG_ONCHIP - 3 : 0;
     x.log_pitch = tile ? random_pitch() : 0;
     x.bitrev = 1'b0;
-    x.span = tile ? 32 * ((longint'((1 << x.log_rows) - 1) << x.log_pitch) + 8) :
+    x.tile_shrink = 0;
+    x.spad_base = 0;
+    if (tile && chance(group_pct)) plan_group(x);
+    x.span = tile ? 32 * ((longint'((1 << x.log_rows) - 1) << x.log_pitch) + row_elems(x)) :
         32 * (longint'(1) << x.log_n);
     max_offset = req_offset(x, (1 << x.log_n) - 1);
     x.index_base = chance(50) ? 0 : $urandom_range((1 << INDEX_W) - 1 - max_offset);
@@ -841,7 +916,7 @@ module bnt_dma_tb;
       x.slot   = 2'($urandom());
       x.target = target;
       plan_request(x, chance(tile_pct), full_size);
-      x.bitrev = !x.tile && chance(50);
+      if (!x.tile) x.bitrev = chance(50);
       n = 1 << x.log_n;
       x.code = ST_DONE;
       x.index = 0;
@@ -883,7 +958,8 @@ module bnt_dma_tb;
         int unsigned first;
         int unsigned last;
         first = fault_start(x, 1'b0);
-        last  = first + $urandom_range(x.tile ? 7 - first % 8 : n - 1 - first);
+        last = first +
+            $urandom_range(x.tile ? row_elems(x) - 1 - first % row_elems(x) : n - 1 - first);
         if (x.tile && chance(30)) last = $urandom_range(n - 1, first);
         w.lo   = req_addr(x, first);
         w.hi   = req_addr(x, last) + 31;
@@ -898,6 +974,7 @@ module bnt_dma_tb;
       target_busy[target] = 1'b1;
       loads_pending.push_back(x);
       if (x.tile) tile_loads++;
+      if (is_group(x)) group_kinds[0][x.tile_shrink][x.bitrev]++;
       ld_valid <= 1'b1;
       ld <= '0;
       ld.slot <= x.slot;
@@ -909,6 +986,8 @@ module bnt_dma_tb;
       ld.tile <= x.tile;
       ld.log_rows <= LOG_N_W'(x.log_rows);
       ld.log_pitch <= LOG_N_W'(x.log_pitch);
+      ld.tile_shrink <= 2'(x.tile_shrink);
+      ld.spad_base <= SPAD_BASE_W'(x.spad_base);
       ld.index_base <= INDEX_W'(x.index_base);
       do @(posedge clk); while (!ld_ready);
       ld_valid <= 1'b0;
@@ -949,7 +1028,7 @@ module bnt_dma_tb;
       expected_mem.delete();
       for (int r = 0; r < (x.tile ? 1 << x.log_rows : 1); r++) begin
         logic [AXI_ADDR_W-1:0] row_line;
-        row_line = req_addr(x, 8 * r) >> 6;
+        row_line = req_addr(x, row_elems(x) * r) >> 6;
         for (longint line = row_line - 1; line <= row_line + (x.tile ? 4 : n / 2); line++) begin
           if (line >= first_line && line < end_line && !expected_mem.exists(line)) begin
             mem[line] = random_line();
@@ -984,6 +1063,9 @@ module bnt_dma_tb;
       st.tile <= x.tile;
       st.log_rows <= LOG_N_W'(x.log_rows);
       st.log_pitch <= LOG_N_W'(x.log_pitch);
+      st.bitrev <= x.bitrev;
+      st.tile_shrink <= 2'(x.tile_shrink);
+      st.spad_base <= SPAD_BASE_W'(x.spad_base);
       st.index_base <= INDEX_W'(x.index_base);
       do @(posedge clk); while (!st_ready);
       start = cycle;
@@ -998,6 +1080,7 @@ module bnt_dma_tb;
       if (st_done.slot != x.slot) error("store done slot");
       stores_done++;
       if (x.tile) tile_stores++;
+      if (is_group(x)) group_kinds[1][x.tile_shrink][x.bitrev]++;
       check_bursts(x, 1'b1, !fail);
       if (fail) begin
         logic [AXI_ADDR_W-1:0] expected_addr;
@@ -1005,6 +1088,7 @@ module bnt_dma_tb;
         int unsigned late;
         stores_err++;
         if (x.tile) tile_stores_err++;
+        if (is_group(x)) group_stores_err++;
         expected_addr = '1;
         error_cycle   = 0;
         foreach (write_error_log[j]) begin
@@ -1033,6 +1117,7 @@ module bnt_dma_tb;
             error($sformatf("memory line %h after the store at %h", line << 6, x.base));
           end
         end
+        if (is_group(x)) group_stores_checked++;
         if (check_rate) begin
           $display("%s store of %0d beats: %0d cycles", x.tile ? "tile" : "linear", n / 2,
                    cycle - start);
@@ -1044,6 +1129,229 @@ module bnt_dma_tb;
       buffer = 1 - buffer;
       repeat ((request_gaps && $urandom_range(3) == 0) ? $urandom_range(20) : 0) @(posedge clk);
     end
+  endtask
+
+  // back-to-back stores
+
+  // a square bitrev group of 32 beats, the store of the bit-reversal pass at LOG_ONCHIP 7 and up
+  function automatic void plan_rate_group(inout load_t x);
+    x.tile = 1'b1;
+    x.tile_shrink = 0;
+    x.bitrev = 1'b1;
+    x.log_rows = 3;
+    x.log_n = 6;
+    x.spad_base = $urandom_range((1 << (LOG_ONCHIP - 6)) - 1) << 6;
+    x.log_pitch = random_pitch();
+    x.span = 32 * ((longint'(7) << x.log_pitch) + 8);
+    x.index_base = 0;
+    x.base = (alloc(x.span + 192) + 255) & ~64'hff;
+  endfunction
+
+  // lines next to the rows of a request, inside its first and last page
+  function automatic void near_lines(input load_t x, ref logic [AXI_ADDR_W-1:0] lines[$]);
+    logic [AXI_ADDR_W-1:0] first_line;
+    logic [AXI_ADDR_W-1:0] end_line;
+    first_line = x.base >> 6 & ~64'h3f;
+    end_line   = ((x.base + x.span + 4095) & ~64'hfff) >> 6;
+    lines.delete();
+    for (int r = 0; r < (x.tile ? 1 << x.log_rows : 1); r++) begin
+      logic [AXI_ADDR_W-1:0] row_line;
+      row_line = req_addr(x, row_elems(x) * r) >> 6;
+      for (
+          longint line = row_line - 1; line <= row_line + (x.tile ? 4 : (1 << x.log_n) / 2); line++
+      ) begin
+        if (line >= first_line && line < end_line) lines.push_back(line);
+      end
+    end
+  endfunction
+
+  // The request's lines get random data, and the lines around them are kept to be compared
+  // when the store is done.
+  function automatic void prepare_stream_store(inout load_t x, input bit fail);
+    logic [AXI_ADDR_W-1:0] lines[$];
+    bit covered[logic [AXI_ADDR_W-1:0]];
+    for (int i = 0; i < (1 << x.log_n); i++) covered[req_addr(x, i)>>6] = 1'b1;
+    near_lines(x, lines);
+    foreach (lines[k]) begin
+      if (!covered.exists(lines[k]) && !guard_mem.exists(lines[k])) begin
+        mem[lines[k]] = random_line();
+        guard_mem[lines[k]] = mem[lines[k]];
+      end
+    end
+    foreach (covered[line]) mem[line] = random_line();
+    x.resp = AXI_RESP_OKAY;
+    if (fail) begin
+      window_t w;
+      int unsigned first;
+      first  = fault_start(x, 1'b1);
+      w.lo   = req_addr(x, first);
+      w.hi   = req_addr(x, $urandom_range((1 << x.log_n) - 1, first)) + 31;
+      w.resp = random_err();
+      write_windows.push_back(w);
+      x.resp = w.resp;
+    end
+  endfunction
+
+  task automatic check_stream_done();
+    load_t x;
+    int unsigned buffer;
+    int unsigned bursts;
+    int unsigned responses;
+    logic [AXI_ADDR_W-1:0] lines[$];
+    last_progress = cycle;
+    if (stream_pending.size() == 0) begin
+      error("store done without a request");
+      return;
+    end
+    x = stream_pending.pop_front();
+    buffer = stream_buffer.pop_front();
+    stream_done++;
+    if (st_done.slot != x.slot) begin
+      error($sformatf("store done for slot %0d, expected slot %0d", st_done.slot, x.slot));
+    end
+    if (read_done_pulses - stream_reads < stream_done) error("store done before its read-done");
+
+    // every write burst of the request has its response
+    bursts = 0;
+    responses = 0;
+    foreach (aw_log_addr[j])
+      if (aw_log_addr[j] >= x.base && aw_log_addr[j] < x.base + x.span) bursts++;
+    foreach (b_log_addr[j])
+      if (b_log_addr[j] >= x.base && b_log_addr[j] < x.base + x.span) responses++;
+    if (responses != bursts) begin
+      error($sformatf("store at %h done with %0d of %0d write responses", x.base, responses, bursts
+            ));
+    end
+    check_bursts(x, 1'b1, x.resp == AXI_RESP_OKAY);
+
+    if (x.resp != AXI_RESP_OKAY) begin
+      logic [AXI_ADDR_W-1:0] expected_addr;
+      longint unsigned error_cycle;
+      int unsigned late;
+      stream_err++;
+      if (stream_accepted > stream_done) stream_err_overlap++;
+      expected_addr = '1;
+      error_cycle   = 0;
+      foreach (write_error_log[j]) begin
+        if (write_error_log[j] >= x.base && write_error_log[j] < x.base + x.span) begin
+          expected_addr = write_error_log[j];
+          error_cycle   = write_error_cycle[j];
+          break;
+        end
+      end
+      late = 0;
+      foreach (aw_log_addr[j]) begin
+        if (aw_log_addr[j] >= x.base && aw_log_addr[j] < x.base + x.span &&
+            aw_log_cycle[j] > error_cycle + 1)
+          late++;
+      end
+      if (late > WRITE_STOP_BURSTS) error($sformatf("%0d write bursts after the error", late));
+      if (st_done.status.code != ST_AXI_ERROR || !st_done.status.axi_write ||
+          st_done.status.axi_resp != x.resp || st_done.status.err_addr != expected_addr) begin
+        error($sformatf("store error status %p, expected address %h", st_done.status, expected_addr
+              ));
+      end
+    end else begin
+      if (st_done.status != job_status_t'{code: ST_DONE, default: '0}) begin
+        error($sformatf("store status %p of the store at %h", st_done.status, x.base));
+      end
+      for (int i = 0; i < (1 << x.log_n); i++) begin
+        if (mem_slot(req_addr(x, i)) != 256'(store_mem[buffer][req_spad(x, i)])) begin
+          error($sformatf("element %0d of the store at %h", i, x.base));
+          break;
+        end
+      end
+      stream_checked++;
+    end
+
+    // no write outside the request, failed or not
+    near_lines(x, lines);
+    foreach (lines[k]) begin
+      if (guard_mem.exists(lines[k])) begin
+        if (mem_line(lines[k] << 6) != guard_mem[lines[k]]) begin
+          error($sformatf("memory line %h next to the store at %h", lines[k] << 6, x.base));
+        end
+        guard_mem.delete(lines[k]);
+      end
+    end
+    stores_done++;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && stream_on) begin
+      // clients pick their next store after the read-done of the one before
+      if (st_valid && st_ready) begin
+        if (stream_reads_seen + int'(st_read_done) != stream_accepted) begin
+          error("store accepted before the read-done of the store before it");
+        end
+        stream_accepted++;
+      end
+      if (st_read_done) stream_reads_seen++;
+      if (stream_accepted - stream_done > stream_open_max) begin
+        stream_open_max = stream_accepted - stream_done;
+      end
+      if (stream_accepted - stream_done > OPEN_STORES) begin
+        error($sformatf("%0d stores open", stream_accepted - stream_done));
+      end
+      if (st_done_valid) check_stream_done();
+    end
+  end
+
+  // The driver does not wait for done events. Both buffers are filled once and left alone, so
+  // the expected data of a store is still at hand when its done event comes.
+  task automatic run_store_stream(input int unsigned count, input bit allow_faults,
+                                  input int unsigned tile_pct, input bit rate_groups,
+                                  output longint unsigned cycles);
+    longint unsigned start;
+    fill_store(0);
+    fill_store(1);
+    stream_pending.delete();
+    stream_buffer.delete();
+    guard_mem.delete();
+    stream_accepted = 0;
+    stream_done = 0;
+    stream_reads = read_done_pulses;
+    stream_reads_seen = 0;
+    stream_on = 1'b1;
+    start = cycle;
+    for (int k = 0; k < count; k++) begin
+      load_t x;
+      bit fail;
+      fail   = allow_faults && chance(store_err_pct);
+      x.slot = JOB_ID_W'(k);
+      if (rate_groups) plan_rate_group(x);
+      else plan_request(x, chance(tile_pct), fail && chance(50));
+      prepare_stream_store(x, fail);
+      stream_pending.push_back(x);
+      stream_buffer.push_back(k % 2);
+      st_valid <= 1'b1;
+      st <= '0;
+      st.slot <= x.slot;
+      st.addr <= x.base;
+      st.log_n <= LOG_N_W'(x.log_n);
+      st.buf_sel <= 1'(k % 2);
+      st.tile <= x.tile;
+      st.log_rows <= LOG_N_W'(x.log_rows);
+      st.log_pitch <= LOG_N_W'(x.log_pitch);
+      st.bitrev <= x.bitrev;
+      st.tile_shrink <= 2'(x.tile_shrink);
+      st.spad_base <= SPAD_BASE_W'(x.spad_base);
+      st.index_base <= INDEX_W'(x.index_base);
+      do @(posedge clk); while (!st_ready);
+      if (k == 0) start = cycle;
+      if (is_group(x)) group_kinds[1][x.tile_shrink][x.bitrev]++;
+      if (x.tile) tile_stores++;
+    end
+    st_valid <= 1'b0;
+    st <= '0;
+    while (stream_done != count) @(posedge clk);
+    cycles = cycle - start;
+    stream_on = 1'b0;
+    if (read_done_pulses - stream_reads != count) begin
+      error($sformatf("%0d read-done pulses for %0d stores", read_done_pulses - stream_reads, count
+            ));
+    end
+    if (guard_mem.size() != 0) error("lines next to a store left unchecked");
   endtask
 
   // descriptor fetches
@@ -1142,10 +1450,16 @@ module bnt_dma_tb;
     for (int t = 0; t < TARGETS; t++) target_busy[t] = 1'b0;
     request_gaps = 1'b1;
     tag_watch = 1'b0;
+    stream_on = 1'b0;
+    stream_open_max = 0;
+    stream_checked = 0;
+    stream_err = 0;
+    stream_err_overlap = 0;
     load_err_pct = 15;
     store_err_pct = 15;
     straddle_pct = 15;
     errors_high = 1'b0;
+    group_pct = 0;
     ar_ready_pct = 80;
     r_idle_pct = 20;
     r_latency_min = 1;
@@ -1283,6 +1597,77 @@ module bnt_dma_tb;
       run_loads(16, 1'b1, 1'b0, 100);
       run_stores(10, 1'b1, 1'b0, 1'b0, 100);
     join
+
+    // groups of every row length, at any spad_base, transposed or not
+    load_err_pct  = 15;
+    store_err_pct = 15;
+    straddle_pct  = 10;
+    errors_high   = 1'b0;
+    group_pct     = 100;
+    fork
+      run_loads(GROUP_LOADS, 1'b1, 1'b0, 100);
+      run_stores(GROUP_STORES, 1'b1, 1'b0, 1'b0, 100);
+    join
+    group_pct = 0;
+
+    // back-to-back stores, their done events in order, errors while later stores are open
+    store_err_pct = 30;
+    straddle_pct = 15;
+    b_latency_min = 40;
+    b_latency_max = 200;
+    begin
+      longint unsigned cycles;
+      fork
+        run_loads(20, 1'b1, 1'b0, TILE_PCT);
+        run_store_stream(STREAM_STORES, 1'b1, TILE_PCT, 1'b0, cycles);
+      join
+      group_pct = 100;
+      run_store_stream(STREAM_STORES, 1'b1, 100, 1'b0, cycles);
+      group_pct = 0;
+      $display("store stream: %0d stores checked, %0d write errors (%0d with a later store open)",
+               stream_checked, stream_err, stream_err_overlap);
+      $display("  at most %0d stores open", stream_open_max);
+      if (stream_checked == 0 || stream_err == 0 || stream_err_overlap == 0) begin
+        error("a back-to-back store outcome was never exercised");
+      end
+
+      // 32-beat groups against a fixed response latency
+      aw_ready_pct = 100;
+      w_ready_pct = 100;
+      b_latency_min = RATE_B_LATENCY;
+      b_latency_max = RATE_B_LATENCY;
+      stream_open_max = 0;
+      run_store_stream(RATE_GROUPS, 1'b0, 100, 1'b1, cycles);
+      $display("%0d group stores back to back: %0d cycles, at most %0d open", RATE_GROUPS, cycles,
+               stream_open_max);
+      if (stream_open_max != OPEN_STORES) error("group stores did not overlap to the open limit");
+      if (cycles > RATE_GROUPS * (32 + RATE_B_LATENCY + FAST_SLACK) / OPEN_STORES +
+          RATE_B_LATENCY + FAST_SLACK) begin
+        error("group stores do not overlap their write responses");
+      end
+      aw_ready_pct  = 70;
+      w_ready_pct   = 70;
+      b_latency_min = 1;
+      b_latency_max = 40;
+    end
+
+    $display("groups: %0d loads checked (%0d non-canonical, %0d read errors), %0d stores checked",
+             group_loads_checked, group_loads_nc, group_loads_err, group_stores_checked);
+    $display("  (%0d write errors)", group_stores_err);
+    for (int d = 0; d < 2; d++) begin
+      for (int t = 0; t < 3; t++) begin
+        for (int b = 0; b < 2; b++) begin
+          if (group_kinds[d][t][b] == 0) begin
+            error($sformatf(
+                  "no group %s with tile_shrink %0d and bitrev %0d", d ? "store" : "load", t, b));
+          end
+        end
+      end
+    end
+    if (group_loads_checked == 0 || group_loads_nc == 0 || group_loads_err == 0 ||
+        group_stores_checked == 0 || group_stores_err == 0) begin
+      error("a group load or store outcome was never exercised");
+    end
 
     if (loads_checked_data == 0 || loads_nc == 0 || loads_err == 0 || stores_err == 0) begin
       error("a load or store outcome was never exercised");

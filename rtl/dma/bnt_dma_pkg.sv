@@ -105,27 +105,45 @@ package bnt_dma_pkg;
     return BURST_BEATS_W'(beats);
   endfunction
 
-  // beats of a vector of 2^log_n elements, two elements a beat. A tile has log_n = log_rows + 3
-  // and four beats a row, which is the same count.
+  // beats of a vector of 2^log_n elements, two elements a beat. A tile has log_n =
+  // log_rows + 3 - tile_shrink and 2^(2 - tile_shrink) beats a row, which is the same count.
   function automatic logic [INDEX_W:0] vector_beats(input logic [LOG_N_W-1:0] log_n);
     return (log_n == '0) ? (INDEX_W + 1)'(1'b1) : (INDEX_W + 1)'(1'b1) << (log_n - 1'b1);
   endfunction
 
-  // Element k of a request is its k-th element in bus order. A tile sends row k >> 3 and
-  // column k & 7.
+  // tile rows of 2^(3 - tile_shrink) elements, one burst each
+  function automatic logic [TILE_LOG_W-1:0] row_mask(input logic [1:0] tile_shrink);
+    return TILE_LOG_W'({TILE_LOG_W{1'b1}} >> tile_shrink);
+  endfunction
+
+  function automatic logic [BURST_BEATS_W-1:0] row_beats(input logic [1:0] tile_shrink);
+    return BURST_BEATS_W'(TILE_BEATS) >> tile_shrink;
+  endfunction
+
+  // log of the row pitch over the row length, the shift from a row's first element to its offset
+  function automatic logic [LOG_N_W-1:0] row_shift(input logic [LOG_N_W-1:0] log_pitch,
+                                                   input logic [1:0] tile_shrink);
+    return log_pitch - LOG_N_W'(TILE_LOG_W) + LOG_N_W'(tile_shrink);
+  endfunction
+
+  // Element k of a request is its k-th element in bus order. A tile sends row k >> (3 - shrink)
+  // and column k & row_mask(shrink).
 
   // element offset from the request address
   function automatic logic [INDEX_W-1:0] elem_offset(
-      input logic tile, input logic [LOG_N_W-1:0] log_pitch, input logic [INDEX_W-1:0] elem);
+      input logic tile, input logic [LOG_N_W-1:0] shift, input logic [1:0] tile_shrink,
+      input logic [INDEX_W-1:0] elem);
+    logic [INDEX_W-1:0] column;
+    column = INDEX_W'(row_mask(tile_shrink));
     if (!tile) return elem;
-    return ((elem >> TILE_LOG_W) << log_pitch) | INDEX_W'(elem[TILE_LOG_W-1:0]);
+    return ((elem & ~column) << shift) | (elem & column);
   endfunction
 
   // byte offset from the request address of the burst that starts at an element
   function automatic logic [ADDR_LO_W-1:0] burst_offset(
-      input logic tile, input logic [LOG_N_W-1:0] log_pitch, input logic [INDEX_W-1:0] elem);
+      input logic tile, input logic [LOG_N_W-1:0] shift, input logic [INDEX_W-1:0] elem);
     if (!tile) return ADDR_LO_W'(elem) << ELEM_SHIFT;
-    return ADDR_LO_W'(elem >> TILE_LOG_W) << (log_pitch + LOG_N_W'(ELEM_SHIFT));
+    return ADDR_LO_W'(elem) << (shift + LOG_N_W'(ELEM_SHIFT));
   endfunction
 
   // request address plus a byte offset, high half carry-selected
@@ -137,10 +155,29 @@ package bnt_dma_pkg;
     return {lo[ADDR_LO_W] ? base_hi_next : base[AXI_ADDR_W-1:ADDR_LO_W], lo[ADDR_LO_W-1:0]};
   endfunction
 
-  // scratchpad address of element k of a tile: column j of row r sits at {j, r}
-  function automatic logic [MAX_LOG_N_LIMIT-1:0] tile_spad_addr(
-      input logic [MAX_LOG_N_LIMIT-1:0] elem, input logic [LOG_N_W-1:0] log_rows);
-    return (MAX_LOG_N_LIMIT'(elem[TILE_LOG_W-1:0]) << log_rows) | (elem >> TILE_LOG_W);
+  // reversal of the low log_rows bits of a group row or column, log_rows from 1 to 3
+  function automatic logic [TILE_LOG_W-1:0] group_rev(input logic [TILE_LOG_W-1:0] x,
+                                                      input logic [LOG_N_W-1:0] log_rows);
+    logic [TILE_LOG_W-1:0] r;
+    for (int unsigned i = 0; i < TILE_LOG_W; i++) r[i] = x[TILE_LOG_W-1-i];
+    return r >> (LOG_N_W'(TILE_LOG_W) - log_rows);
+  endfunction
+
+  // Scratchpad address of a tile element, without spad_base, split into the part of the row
+  // and the part of the column: column j of row r sits at {j, r}, or at {rev(r), rev(j)} for a
+  // bitrev group.
+  function automatic logic [MAX_LOG_N_LIMIT-1:0] row_spad_addr(
+      input logic [MAX_LOG_N_LIMIT-1:0] row, input logic [LOG_N_W-1:0] log_rows,
+      input logic reversed);
+    if (reversed) return MAX_LOG_N_LIMIT'(group_rev(row[TILE_LOG_W-1:0], log_rows)) << log_rows;
+    return row;
+  endfunction
+
+  function automatic logic [MAX_LOG_N_LIMIT-1:0] column_spad_addr(
+      input logic [TILE_LOG_W-1:0] column, input logic [LOG_N_W-1:0] log_rows,
+      input logic reversed);
+    if (reversed) return MAX_LOG_N_LIMIT'(group_rev(column, log_rows));
+    return MAX_LOG_N_LIMIT'(column) << log_rows;
   endfunction
 
   // bit reversal of the low log_n bits of an index
@@ -152,6 +189,22 @@ package bnt_dma_pkg;
       r[i] = x[MAX_LOG_N_LIMIT-1-i];
     end
     return r >> (LOG_N_W'(MAX_LOG_N_LIMIT) - log_n);
+  endfunction
+
+  // the request address is aligned to a tile row
+  function automatic logic row_aligned(input logic [BEAT_SHIFT+TILE_BEAT_SHIFT-1:0] addr,
+                                       input logic [1:0] tile_shrink);
+    return (BEAT_SHIFT + TILE_BEAT_SHIFT)'(addr << tile_shrink) == '0;
+  endfunction
+
+  // spad_base is aligned to the request, which ends inside a buffer of 2^log_onchip elements
+  function automatic logic spad_fits(input logic [SPAD_BASE_W-1:0] spad_base,
+                                     input logic [LOG_N_W-1:0] log_n,
+                                     input int unsigned log_onchip);
+    logic [SPAD_BASE_W:0] top;
+    top = {1'b0, spad_base} + ((SPAD_BASE_W + 1)'(1) << log_n);
+    return (spad_base & ~(~SPAD_BASE_W'(0) << log_n)) == '0 &&
+        top <= ((SPAD_BASE_W + 1)'(1) << log_onchip);
   endfunction
 
 endpackage

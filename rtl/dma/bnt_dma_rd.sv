@@ -63,6 +63,7 @@ module bnt_dma_rd
   logic [LOADS-1:0] load_valid_r;
   dma_req_t [LOADS-1:0] load_req_r;
   logic [LOADS-1:0] load_issued_r;
+  logic [LOADS-1:0][LOG_N_W-1:0] load_shift_r;
   logic [LOADS-1:0][OUTSTANDING_W-1:0] load_outstanding_r;
   logic [LOADS-1:0] load_err_r;
   logic [LOADS-1:0][1:0] load_err_resp_r;
@@ -76,7 +77,13 @@ module bnt_dma_rd
   logic gen_active_r;
   logic [LOAD_W-1:0] gen_load_r;
   logic gen_tile_r;
+  logic [BURST_BEATS_W-1:0] gen_row_beats_r;
+  logic gen_bitrev_r;
+  logic [LOG_N_W-1:0] gen_rows_r;
   logic [LOG_N_W-1:0] gen_pitch_r;
+  logic [ELEM_W-1:0] gen_spad_base_r;
+  logic [ELEM_W-1:0] gen_row_r;
+  logic [ELEM_W-1:0] gen_spad;
   burst_pos_t gen_pos_r;
   logic [BEAT_W-1:0] gen_beat_r;
   logic [BEAT_W-1:0] gen_left_r;
@@ -99,6 +106,7 @@ module bnt_dma_rd
   logic [TAGS-1:0] tag_free_r;
   logic [TAGS-1:0][LOAD_W-1:0] tag_load_r;
   logic [TAGS-1:0][ELEM_W-1:0] tag_elem_r;
+  logic [TAGS-1:0][ELEM_W-1:0] tag_spad_r;
   logic [TAGS-1:0][COUNT_W-1:0] tag_count_r;
   logic [TAGS-1:0][COUNT_W-1:0] tag_len_r;
   logic [AXI_ID_W-1:0] free_tag;
@@ -124,6 +132,7 @@ module bnt_dma_rd
   logic [LOG_N_W-1:0] lookup_log_n;
   logic [LOG_N_W-1:0] lookup_log_rows;
   logic [ELEM_W-1:0] lookup_elem;
+  logic [ELEM_W-1:0] lookup_spad;
   logic [BEAT_ELEMS-1:0][ELEM_W-1:0] lookup_addr;
   logic [BEAT_ELEMS-1:0][CHUNKS-1:0] lookup_gt;
   logic [BEAT_ELEMS-1:0][CHUNKS-1:0] lookup_eq;
@@ -152,7 +161,8 @@ module bnt_dma_rd
   dma_done_t head_status;
   logic [AXI_ADDR_W-1:0] head_addr;
   logic head_tile;
-  logic [LOG_N_W-1:0] head_pitch;
+  logic [1:0] head_shrink;
+  logic [LOG_N_W-1:0] head_shift;
   logic [INDEX_W-1:0] head_index_base;
   logic retire_valid_r;
   dma_done_t retire_r;
@@ -166,7 +176,7 @@ module bnt_dma_rd
 
   // burst generator
 
-  assign gen_len = gen_tile_r ? BURST_BEATS_W'(TILE_BEATS) : burst_beats(
+  assign gen_len = gen_tile_r ? gen_row_beats_r : burst_beats(
       gen_pos_r.beat, (INDEX_W + 1)'(gen_left_r)
   );
   assign gen_last = (BEAT_W'(gen_len) == gen_left_r);
@@ -193,30 +203,46 @@ module bnt_dma_rd
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      gen_active_r <= 1'b0;
-      gen_load_r   <= '0;
-      gen_tile_r   <= 1'b0;
-      gen_pitch_r  <= '0;
-      gen_pos_r    <= '0;
-      gen_beat_r   <= '0;
-      gen_left_r   <= '0;
+      gen_active_r    <= 1'b0;
+      gen_load_r      <= '0;
+      gen_tile_r      <= 1'b0;
+      gen_row_beats_r <= '0;
+      gen_bitrev_r    <= 1'b0;
+      gen_rows_r      <= '0;
+      gen_pitch_r     <= '0;
+      gen_spad_base_r <= '0;
+      gen_row_r       <= '0;
+      gen_pos_r       <= '0;
+      gen_beat_r      <= '0;
+      gen_left_r      <= '0;
     end else if (accept_load) begin
-      gen_active_r <= 1'b1;
-      gen_load_r   <= load_tail_r;
-      gen_tile_r   <= i_ld.tile;
-      gen_pitch_r  <= i_ld.log_pitch;
-      gen_pos_r    <= pos_start(i_ld.addr[AXI_ADDR_W-1:BEAT_SHIFT], i_ld.tile, i_ld.log_pitch);
-      gen_beat_r   <= '0;
-      gen_left_r   <= BEAT_W'(vector_beats(i_ld.log_n));
+      gen_active_r    <= 1'b1;
+      gen_load_r      <= load_tail_r;
+      gen_tile_r      <= i_ld.tile;
+      gen_row_beats_r <= row_beats(i_ld.tile_shrink);
+      gen_bitrev_r    <= i_ld.bitrev;
+      gen_rows_r      <= i_ld.log_rows;
+      gen_pitch_r     <= i_ld.log_pitch;
+      gen_spad_base_r <= ELEM_W'(i_ld.spad_base);
+      gen_row_r       <= '0;
+      gen_pos_r       <= pos_start(i_ld.addr[AXI_ADDR_W-1:BEAT_SHIFT], i_ld.tile, i_ld.log_pitch);
+      gen_beat_r      <= '0;
+      gen_left_r      <= BEAT_W'(vector_beats(i_ld.log_n));
     end else if (gen_stop) begin
       gen_active_r <= 1'b0;
     end else if (issue_data) begin
       gen_pos_r  <= pos_advance(gen_pos_r, gen_tile_r, gen_pitch_r, gen_len);
       gen_beat_r <= gen_beat_r + BEAT_W'(gen_len);
       gen_left_r <= gen_left_r - BEAT_W'(gen_len);
+      gen_row_r  <= gen_row_r + 1'b1;
       if (gen_last) gen_active_r <= 1'b0;
     end
   end
+
+  // scratchpad address of the burst's first element, apart from the column part of a tile
+  assign gen_spad = gen_spad_base_r | (gen_tile_r ? ELEM_W'(row_spad_addr(
+      MAX_LOG_N_LIMIT'(gen_row_r), gen_rows_r, gen_bitrev_r
+  )) : '0);
 
   // read address channel
 
@@ -297,6 +323,7 @@ module bnt_dma_rd
     if (!i_rst_n) begin
       tag_load_r  <= '0;
       tag_elem_r  <= '0;
+      tag_spad_r  <= '0;
       tag_count_r <= '0;
       tag_len_r   <= '0;
     end else begin
@@ -304,6 +331,7 @@ module bnt_dma_rd
       if (issue_data) begin
         tag_load_r[free_tag]  <= gen_load_r;
         tag_elem_r[free_tag]  <= {gen_beat_r[BEAT_W-2:0], 1'b0};
+        tag_spad_r[free_tag]  <= gen_spad;
         tag_count_r[free_tag] <= '0;
         tag_len_r[free_tag]   <= COUNT_W'(gen_len - 1'b1);
       end
@@ -320,17 +348,21 @@ module bnt_dma_rd
   assign lookup_log_n = load_req_r[lookup_load].log_n;
   assign lookup_log_rows = load_req_r[lookup_load].log_rows;
   assign lookup_elem = tag_elem_r[beat_id_r] + ELEM_W'({tag_count_r[beat_id_r], 1'b0});
+  assign lookup_spad = tag_spad_r[beat_id_r];
 
   always_comb begin
     for (int unsigned e = 0; e < BEAT_ELEMS; e++) begin
       logic [ELEM_W-1:0] index;
       index = lookup_elem | ELEM_W'(e);
+      // a tile burst is one row, so the column is the beat within the burst
       if (lookup_tile) begin
-        lookup_addr[e] = ELEM_W'(tile_spad_addr(MAX_LOG_N_LIMIT'(index), lookup_log_rows));
+        lookup_addr[e] = lookup_spad |
+            ELEM_W'(column_spad_addr({tag_count_r[beat_id_r][TILE_LOG_W-2:0], 1'(e)},
+                                     lookup_log_rows, lookup_bitrev));
       end else if (lookup_bitrev) begin
-        lookup_addr[e] = ELEM_W'(bitrev(MAX_LOG_N_LIMIT'(index), lookup_log_n));
+        lookup_addr[e] = lookup_spad | ELEM_W'(bitrev(MAX_LOG_N_LIMIT'(index), lookup_log_n));
       end else begin
-        lookup_addr[e] = index;
+        lookup_addr[e] = lookup_spad | index;
       end
       for (int unsigned c = 0; c < CHUNKS; c++) begin
         lookup_gt[e][c] = beat_data_r[e*SLOT_W+c*CHUNK_W+:CHUNK_W] > MODULUS[c*CHUNK_W+:CHUNK_W];
@@ -397,6 +429,7 @@ module bnt_dma_rd
     if (!i_rst_n) begin
       load_valid_r       <= '0;
       load_req_r         <= '0;
+      load_shift_r       <= '0;
       load_issued_r      <= '0;
       load_outstanding_r <= '0;
       load_err_r         <= '0;
@@ -431,6 +464,7 @@ module bnt_dma_rd
       if (accept_load) begin
         load_valid_r[load_tail_r]  <= 1'b1;
         load_req_r[load_tail_r]    <= i_ld;
+        load_shift_r[load_tail_r]  <= row_shift(i_ld.log_pitch, i_ld.tile_shrink);
         load_issued_r[load_tail_r] <= 1'b0;
         load_err_r[load_tail_r]    <= 1'b0;
         load_nc_r[load_tail_r]     <= 1'b0;
@@ -451,7 +485,8 @@ module bnt_dma_rd
 
   assign head_addr = load_req_r[load_head_r].addr;
   assign head_tile = load_req_r[load_head_r].tile;
-  assign head_pitch = load_req_r[load_head_r].log_pitch;
+  assign head_shrink = load_req_r[load_head_r].tile_shrink;
+  assign head_shift = load_shift_r[load_head_r];
   assign head_index_base = load_req_r[load_head_r].index_base;
 
   always_comb begin
@@ -486,11 +521,11 @@ module bnt_dma_rd
         retire_base_r <= head_addr;
         retire_hi_next_r <= head_addr[AXI_ADDR_W-1:ADDR_LO_W] + 1'b1;
         retire_err_offset_r <= burst_offset(
-            head_tile, head_pitch, INDEX_W'(load_err_elem_r[load_head_r])
+            head_tile, head_shift, INDEX_W'(load_err_elem_r[load_head_r])
         );
         retire_index_base_r <= head_index_base;
         retire_nc_offset_r <= elem_offset(
-            head_tile, head_pitch, INDEX_W'(load_nc_index_r[load_head_r])
+            head_tile, head_shift, head_shrink, INDEX_W'(load_nc_index_r[load_head_r])
         );
       end
       done_valid_r <= retire_valid_r;
@@ -543,14 +578,20 @@ module bnt_dma_rd
   load_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       accept_load |-> i_ld.log_n != '0 && i_ld.log_n <= LOG_N_W'(LOG_ONCHIP) &&
-      i_ld.addr[BEAT_SHIFT-1:0] == '0);
+      i_ld.addr[BEAT_SHIFT-1:0] == '0 && spad_fits(
+      i_ld.spad_base, i_ld.log_n, LOG_ONCHIP
+  ));
 
+  // a bitrev tile is a square group of 2^log_rows rows
   tile_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      accept_load && i_ld.tile |-> i_ld.log_n == LOG_N_W'(LOG_ONCHIP) &&
-      i_ld.log_rows == LOG_N_W'(LOG_ONCHIP - TILE_LOG_W) && i_ld.log_pitch >= LOG_N_W'(TILE_LOG_W) &&
+      accept_load && i_ld.tile |-> i_ld.tile_shrink <= 2'd2 &&
+      i_ld.log_n == i_ld.log_rows + LOG_N_W'(TILE_LOG_W) - LOG_N_W'(i_ld.tile_shrink) &&
+      i_ld.log_pitch >= LOG_N_W'(TILE_LOG_W) - LOG_N_W'(i_ld.tile_shrink) &&
       {1'b0, i_ld.log_rows} + {1'b0, i_ld.log_pitch} <= (LOG_N_W + 1)'(MAX_LOG_N_LIMIT) &&
-      i_ld.addr[BEAT_SHIFT+TILE_BEAT_SHIFT-1:0] == '0 && !i_ld.bitrev);
+      row_aligned(
+      i_ld.addr[BEAT_SHIFT+TILE_BEAT_SHIFT-1:0], i_ld.tile_shrink
+  ) && (!i_ld.bitrev || i_ld.log_rows == LOG_N_W'(TILE_LOG_W) - LOG_N_W'(i_ld.tile_shrink)));
 
   outstanding_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

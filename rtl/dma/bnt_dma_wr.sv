@@ -57,6 +57,12 @@ module bnt_dma_wr
   // Write responses are tracked for 32 bursts, so four-beat tile bursts keep W busy while
   // the B latency stays below about 120 cycles.
   localparam int unsigned BURSTS = 32;
+  // At most three stores are open (accepted, done not yet reported), because the store counter
+  // of the four-step controller counts to three.
+  localparam int unsigned OPEN = 3;
+  localparam int unsigned OPEN_W = $clog2(OPEN + 1);
+  localparam int unsigned TAGS = 4;
+  localparam int unsigned TAG_W = $clog2(TAGS);
   localparam int unsigned STATUS_LSB = 32;
   localparam logic [AXI_STRB_W-1:0] STATUS_STRB = AXI_STRB_W'(16'hfff0);
 
@@ -66,18 +72,48 @@ module bnt_dma_wr
     logic [3:0] last_beat;
   } wburst_t;
 
+  typedef struct packed {
+    logic [TAG_W-1:0]  tag;
+    logic [BEAT_W-1:0] beat;
+  } burst_t;
+
+  // what the done of a store needs
+  typedef struct packed {
+    logic [JOB_ID_W-1:0]   slot;
+    logic [AXI_ADDR_W-1:0] base;
+    logic [ADDR_HI_W-1:0]  hi_next;
+    logic                  tile;
+    logic [LOG_N_W-1:0]    shift;
+  } request_t;
+
   // store request
   logic store_active_r;
-  logic [JOB_ID_W-1:0] store_slot_r;
+  logic [TAG_W-1:0] store_tag_r;
   logic store_buf_r;
-  logic [AXI_ADDR_W-1:0] store_base_r;
-  logic [ADDR_HI_W-1:0] store_hi_next_r;
   logic [BEAT_W-1:0] store_total_r;
   logic store_tile_r;
+  logic store_bitrev_r;
+  logic [BURST_BEATS_W-1:0] store_row_beats_r;
   logic [LOG_N_W-1:0] store_rows_r;
   logic [LOG_N_W-1:0] store_pitch_r;
+  logic [LOG_ONCHIP-1:0] store_spad_base_r;
   logic accept_store;
-  logic store_finished;
+  logic front_free;
+
+  // open stores
+  request_t [TAGS-1:0] request_r;
+  logic [TAG_W-1:0] accept_tag_r;
+  logic [TAG_W-1:0] read_tag_r;
+  logic [TAG_W-1:0] head_tag_r;
+  logic [OPEN_W-1:0] open_r;
+  logic [TAGS-1:0] gen_end_r;
+  logic [TAGS-1:0] read_end_r;
+  logic [TAGS-1:0] err_r;
+  logic [TAGS-1:0][1:0] err_resp_r;
+  logic [TAGS-1:0][BEAT_W-1:0] err_beat_r;
+  logic store_err;
+  request_t head;
+  logic head_ready;
 
   // burst generator
   burst_pos_t gen_pos_r;
@@ -113,6 +149,11 @@ module bnt_dma_wr
 
   // scratchpad reads and skid buffer
   logic [BEAT_W-1:0] read_beat_r;
+  logic [LOG_ONCHIP-1:0] read_row_r;
+  logic [TILE_LOG_W-2:0] read_column_r;
+  logic [LOG_ONCHIP-1:0] read_row_nxt;
+  logic [TILE_LOG_W-2:0] read_column_nxt;
+  logic [1:0][LOG_ONCHIP-1:0] read_addr_r;
   logic read_issue;
   logic read_all;
   logic [SPAD_RD_LATENCY-1:0] read_pipe_valid_r;
@@ -141,49 +182,100 @@ module bnt_dma_wr
   logic bready_r;
   logic b_data;
   logic b_status;
-  logic [BEAT_W-1:0] burst_head;
+  burst_t burst_in;
+  burst_t burst_head;
   logic burst_empty;
   logic burst_full;
-  logic err_r;
-  logic [1:0] err_resp_r;
-  logic [ADDR_LO_W-1:0] err_offset_r;
+
+  // done events
+  logic finish_valid_r;
+  logic [JOB_ID_W-1:0] finish_slot_r;
+  logic [AXI_ADDR_W-1:0] finish_base_r;
+  logic [ADDR_HI_W-1:0] finish_hi_next_r;
+  logic finish_err_r;
+  logic [1:0] finish_resp_r;
+  logic [ADDR_LO_W-1:0] finish_offset_r;
   logic done_valid_r;
   dma_done_t done_r;
 
   // store request
 
-  assign o_st_ready   = !store_active_r;
+  // The next store is taken once the current one has issued every burst and reported its
+  // scratchpad reads done, while its write responses may still be due. Clients pick their next
+  // store from buffer state that the read-done event updates, so it must come first.
+  assign front_free   = gen_done_r && read_all && (read_end_r[store_tag_r] || read_done_r);
+  assign o_st_ready   = (open_r != OPEN_W'(OPEN)) && (!store_active_r || front_free);
   assign accept_store = i_st_valid && o_st_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      store_active_r  <= 1'b0;
-      store_slot_r    <= '0;
-      store_buf_r     <= 1'b0;
-      store_base_r    <= '0;
-      store_hi_next_r <= '0;
-      store_total_r   <= '0;
-      store_tile_r    <= 1'b0;
-      store_rows_r    <= '0;
-      store_pitch_r   <= '0;
+      store_active_r    <= 1'b0;
+      store_tag_r       <= '0;
+      store_buf_r       <= 1'b0;
+      store_total_r     <= '0;
+      store_tile_r      <= 1'b0;
+      store_bitrev_r    <= 1'b0;
+      store_row_beats_r <= '0;
+      store_rows_r      <= '0;
+      store_pitch_r     <= '0;
+      store_spad_base_r <= '0;
     end else if (accept_store) begin
-      store_active_r  <= 1'b1;
-      store_slot_r    <= i_st.slot;
-      store_buf_r     <= i_st.buf_sel;
-      store_base_r    <= i_st.addr;
-      store_hi_next_r <= i_st.addr[AXI_ADDR_W-1:ADDR_LO_W] + 1'b1;
-      store_total_r   <= BEAT_W'(vector_beats(i_st.log_n));
-      store_tile_r    <= i_st.tile;
-      store_rows_r    <= i_st.log_rows;
-      store_pitch_r   <= i_st.log_pitch;
-    end else if (store_finished) begin
+      store_active_r    <= 1'b1;
+      store_tag_r       <= accept_tag_r;
+      store_buf_r       <= i_st.buf_sel;
+      store_total_r     <= BEAT_W'(vector_beats(i_st.log_n));
+      store_tile_r      <= i_st.tile;
+      store_bitrev_r    <= i_st.bitrev;
+      store_row_beats_r <= row_beats(i_st.tile_shrink);
+      store_rows_r      <= i_st.log_rows;
+      store_pitch_r     <= i_st.log_pitch;
+      store_spad_base_r <= LOG_ONCHIP'(i_st.spad_base);
+    end else if (front_free) begin
       store_active_r <= 1'b0;
+    end
+  end
+
+  // open stores, by tag in request order
+
+  always_ff @(posedge i_clk) begin
+    if (accept_store) begin
+      request_r[accept_tag_r] <= '{
+          slot: i_st.slot,
+          base: i_st.addr,
+          hi_next: i_st.addr[AXI_ADDR_W-1:ADDR_LO_W] + 1'b1,
+          tile: i_st.tile,
+          shift: row_shift(i_st.log_pitch, i_st.tile_shrink)
+      };
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      accept_tag_r <= '0;
+      read_tag_r   <= '0;
+      head_tag_r   <= '0;
+      open_r       <= '0;
+      gen_end_r    <= '0;
+      read_end_r   <= '0;
+    end else begin
+      if (accept_store) begin
+        accept_tag_r <= accept_tag_r + 1'b1;
+        gen_end_r[accept_tag_r] <= 1'b0;
+        read_end_r[accept_tag_r] <= 1'b0;
+      end
+      if ((gen_write || gen_skip) && gen_last) gen_end_r[store_tag_r] <= 1'b1;
+      if (read_done_r) begin
+        read_tag_r <= read_tag_r + 1'b1;
+        read_end_r[read_tag_r] <= 1'b1;
+      end
+      if (head_ready) head_tag_r <= head_tag_r + 1'b1;
+      open_r <= open_r + OPEN_W'(accept_store) - OPEN_W'(done_valid_r);
     end
   end
 
   // burst generator
 
-  assign gen_len = store_tile_r ? BURST_BEATS_W'(TILE_BEATS) : burst_beats(
+  assign gen_len = store_tile_r ? store_row_beats_r : burst_beats(
       gen_pos_r.beat, (INDEX_W + 1)'(gen_left_r)
   );
   assign gen_last = (BEAT_W'(gen_len) == gen_left_r);
@@ -192,9 +284,10 @@ module bnt_dma_wr
   // so their scratchpad data is drained without a write address.
   assign aw_free = !aw_full;
   assign issue_status = i_swr_valid && !status_busy_r && aw_free && !queue_full;
+  assign store_err = err_r[store_tag_r];
   assign gen_burst = store_active_r && !gen_done_r && !issue_status && !queue_full;
-  assign gen_write = gen_burst && !err_r && aw_free && !burst_full;
-  assign gen_skip = gen_burst && err_r;
+  assign gen_write = gen_burst && !store_err && aw_free && !burst_full;
+  assign gen_skip = gen_burst && store_err;
   assign o_swr_ready = issue_status;
 
   always_ff @(posedge i_clk) begin
@@ -284,15 +377,58 @@ module bnt_dma_wr
 
   assign o_sp_rd_valid = read_issue;
   assign o_sp_rd_buf = store_buf_r;
-  always_comb begin
+  assign o_sp_rd_addr = read_addr_r;
+
+  // The scratchpad addresses of the next beat are registered, so the bank select of the
+  // scratchpad starts from a register.
+  function automatic logic [1:0][LOG_ONCHIP-1:0] read_addr(
+      input logic tile, input logic reversed, input logic [LOG_N_W-1:0] log_rows,
+      input logic [LOG_ONCHIP-1:0] spad_base, input logic [BEAT_W-2:0] beat,
+      input logic [LOG_ONCHIP-1:0] row, input logic [TILE_LOG_W-2:0] column);
+    logic [1:0][LOG_ONCHIP-1:0] addr;
     for (int unsigned e = 0; e < BEAT_ELEMS; e++) begin
-      logic [LOG_ONCHIP-1:0] elem;
-      elem = {read_beat_r[BEAT_W-2:0], 1'(e)};
-      if (store_tile_r) begin
-        o_sp_rd_addr[e] = LOG_ONCHIP'(tile_spad_addr(MAX_LOG_N_LIMIT'(elem), store_rows_r));
+      if (tile) begin
+        addr[e] = spad_base | LOG_ONCHIP'(row_spad_addr(MAX_LOG_N_LIMIT'(row), log_rows, reversed))
+            | LOG_ONCHIP'(column_spad_addr({column, 1'(e)}, log_rows, reversed));
       end else begin
-        o_sp_rd_addr[e] = elem;
+        addr[e] = spad_base | LOG_ONCHIP'({beat, 1'(e)});
       end
+    end
+    return addr;
+  endfunction
+
+  always_comb begin
+    read_row_nxt = read_row_r;
+    read_column_nxt = read_column_r + 1'b1;
+    if (BURST_BEATS_W'(read_column_r) == store_row_beats_r - 1'b1) begin
+      read_row_nxt = read_row_r + 1'b1;
+      read_column_nxt = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_row_r    <= '0;
+      read_column_r <= '0;
+      read_addr_r   <= '0;
+    end else if (accept_store) begin
+      read_row_r <= '0;
+      read_column_r <= '0;
+      read_addr_r <= read_addr(
+          i_st.tile, i_st.bitrev, i_st.log_rows, LOG_ONCHIP'(i_st.spad_base), '0, '0, '0
+      );
+    end else if (read_issue) begin
+      read_row_r <= read_row_nxt;
+      read_column_r <= read_column_nxt;
+      read_addr_r <= read_addr(
+          store_tile_r,
+          store_bitrev_r,
+          store_rows_r,
+          store_spad_base_r,
+          read_beat_r[BEAT_W-2:0] + 1'b1,
+          read_row_nxt,
+          read_column_nxt
+      );
     end
   end
 
@@ -393,20 +529,22 @@ module bnt_dma_wr
     end
   end
 
-  // write responses, in order for the data ID
+  // write responses, in order for the data ID, so the oldest burst names its store
 
   assign o_axi_bready = bready_r;
   assign b_data = i_axi_bvalid && bready_r && (i_axi_bid == DATA_ID);
   assign b_status = i_axi_bvalid && bready_r && (i_axi_bid == STATUS_ID);
 
+  assign burst_in = '{tag: store_tag_r, beat: gen_beat_r};
+
   bnt_fifo #(
-      .WIDTH(BEAT_W),
+      .WIDTH($bits(burst_t)),
       .DEPTH(BURSTS)
   ) u_bursts (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (gen_write),
-      .i_data (gen_beat_r),
+      .i_data (burst_in),
       .i_pop  (b_data),
       .o_data (burst_head),
       .o_empty(burst_empty),
@@ -414,44 +552,62 @@ module bnt_dma_wr
   );
 
   always_ff @(posedge i_clk) begin
+    if (!i_rst_n) bready_r <= 1'b0;
+    else bready_r <= 1'b1;
+  end
+
+  // first error response of each store
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      bready_r     <= 1'b0;
-      err_r        <= 1'b0;
-      err_resp_r   <= '0;
-      err_offset_r <= '0;
+      err_r <= '0;
     end else begin
-      bready_r <= 1'b1;
-      if (accept_store) begin
-        err_r        <= 1'b0;
-        err_resp_r   <= '0;
-        err_offset_r <= '0;
-      end else if (b_data && i_axi_bresp[1] && !err_r) begin
-        err_r        <= 1'b1;
-        err_resp_r   <= i_axi_bresp;
-        err_offset_r <= burst_offset(store_tile_r, store_pitch_r, INDEX_W'({burst_head, 1'b0}));
-      end
+      if (accept_store) err_r[accept_tag_r] <= 1'b0;
+      if (b_data && i_axi_bresp[1]) err_r[burst_head.tag] <= 1'b1;
     end
   end
 
-  // completion once every beat has left and every response has returned
+  always_ff @(posedge i_clk) begin
+    if (b_data && i_axi_bresp[1] && !err_r[burst_head.tag]) begin
+      err_resp_r[burst_head.tag] <= i_axi_bresp;
+      err_beat_r[burst_head.tag] <= burst_head.beat;
+    end
+  end
 
-  assign store_finished = store_active_r && gen_done_r && read_all && (occupancy_r == '0) &&
-      burst_empty && !read_done_r;
+  // The oldest store is done once its last burst is issued, its scratchpad reads are done and
+  // no burst of it waits for a response. Its error address takes two more cycles, so the
+  // request mux and the offset shift stay apart from the address adder.
+  assign head_ready = head_tag_r != accept_tag_r && gen_end_r[head_tag_r] &&
+      read_end_r[head_tag_r] && (burst_empty || burst_head.tag != head_tag_r);
+
+  assign head = request_r[head_tag_r];
+
+  always_ff @(posedge i_clk) begin
+    finish_slot_r <= head.slot;
+    finish_base_r <= head.base;
+    finish_hi_next_r <= head.hi_next;
+    finish_err_r <= err_r[head_tag_r];
+    finish_resp_r <= err_resp_r[head_tag_r];
+    finish_offset_r <= burst_offset(
+        head.tile, head.shift, INDEX_W'({err_beat_r[head_tag_r], 1'b0})
+    );
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      done_valid_r <= 1'b0;
-      done_r       <= '0;
+      finish_valid_r <= 1'b0;
+      done_valid_r   <= 1'b0;
+      done_r         <= '0;
     end else begin
-      done_valid_r <= store_finished;
-      if (store_finished) begin
+      finish_valid_r <= head_ready;
+      done_valid_r   <= finish_valid_r;
+      if (finish_valid_r) begin
         done_r                  <= '0;
-        done_r.slot             <= store_slot_r;
-        done_r.status.code      <= err_r ? ST_AXI_ERROR : ST_DONE;
-        done_r.status.axi_write <= err_r;
-        done_r.status.axi_resp  <= err_resp_r;
-        if (err_r)
-          done_r.status.err_addr <= offset_addr(store_base_r, store_hi_next_r, err_offset_r);
+        done_r.slot             <= finish_slot_r;
+        done_r.status.code      <= finish_err_r ? ST_AXI_ERROR : ST_DONE;
+        done_r.status.axi_write <= finish_err_r;
+        done_r.status.axi_resp  <= finish_err_r ? finish_resp_r : 2'b00;
+        if (finish_err_r)
+          done_r.status.err_addr <= offset_addr(finish_base_r, finish_hi_next_r, finish_offset_r);
       end
     end
   end
@@ -502,17 +658,81 @@ module bnt_dma_wr
   store_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       accept_store |-> i_st.log_n != '0 && i_st.log_n <= LOG_N_W'(LOG_ONCHIP) &&
-      i_st.addr[BEAT_SHIFT-1:0] == '0 && !i_st.bitrev);
+      i_st.addr[BEAT_SHIFT-1:0] == '0 && (!i_st.bitrev || i_st.tile) &&
+      spad_fits(
+      i_st.spad_base, i_st.log_n, LOG_ONCHIP
+  ));
 
+  // a bitrev tile is a square group of 2^log_rows rows
   tile_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      accept_store && i_st.tile |-> i_st.log_n == LOG_N_W'(LOG_ONCHIP) &&
-      i_st.log_rows == LOG_N_W'(LOG_ONCHIP - TILE_LOG_W) && i_st.log_pitch >= LOG_N_W'(TILE_LOG_W) &&
+      accept_store && i_st.tile |-> i_st.tile_shrink <= 2'd2 &&
+      i_st.log_n == i_st.log_rows + LOG_N_W'(TILE_LOG_W) - LOG_N_W'(i_st.tile_shrink) &&
+      i_st.log_pitch >= LOG_N_W'(TILE_LOG_W) - LOG_N_W'(i_st.tile_shrink) &&
       {1'b0, i_st.log_rows} + {1'b0, i_st.log_pitch} <= (LOG_N_W + 1)'(MAX_LOG_N_LIMIT) &&
-      i_st.addr[BEAT_SHIFT+TILE_BEAT_SHIFT-1:0] == '0);
+      row_aligned(
+      i_st.addr[BEAT_SHIFT+TILE_BEAT_SHIFT-1:0], i_st.tile_shrink
+  ) && (!i_st.bitrev || i_st.log_rows == LOG_N_W'(TILE_LOG_W) - LOG_N_W'(i_st.tile_shrink)));
 
   status_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       issue_status |-> i_swr_addr[BEAT_SHIFT-1:0] == '0);
+
+  open_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept_store |-> open_r < OPEN_W'(OPEN));
+
+  open_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) done_valid_r |-> open_r != '0);
+
+  read_done_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_done_r |-> read_tag_r != accept_tag_r);
+
+  front_ends_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (gen_write || gen_skip) && gen_last |-> !gen_end_r[store_tag_r]);
+
+`ifndef SYNTHESIS
+  // stores in request order and bursts without a response, counted apart from the tags
+  logic [31:0] accepted_r;
+  logic [31:0] done_count_r;
+  logic [TAGS-1:0][31:0] request_number_r;
+  logic [31:0] finish_number_r;
+  logic [31:0] done_number_r;
+  logic [TAGS-1:0][BEAT_W:0] bursts_due_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      accepted_r   <= '0;
+      done_count_r <= '0;
+      bursts_due_r <= '0;
+    end else begin
+      if (accept_store) begin
+        accepted_r <= accepted_r + 1'b1;
+        request_number_r[accept_tag_r] <= accepted_r;
+      end
+      if (done_valid_r) done_count_r <= done_count_r + 1'b1;
+      for (int unsigned tag = 0; tag < TAGS; tag++) begin
+        bursts_due_r[tag] <= bursts_due_r[tag] +
+            (BEAT_W + 1)'(gen_write && store_tag_r == TAG_W'(tag)) -
+            (BEAT_W + 1)'(b_data && burst_head.tag == TAG_W'(tag));
+      end
+    end
+    finish_number_r <= request_number_r[head_tag_r];
+    done_number_r   <= finish_number_r;
+  end
+
+  done_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      done_valid_r |-> done_number_r == done_count_r && done_count_r < accepted_r);
+
+  done_after_responses :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_ready |-> bursts_due_r[head_tag_r] == '0 && !(b_data && burst_head.tag == head_tag_r));
+
+  response_of_open_store :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      b_data |-> bursts_due_r[burst_head.tag] != '0 &&
+      TAG_W'(burst_head.tag - head_tag_r) < TAG_W'(accept_tag_r - head_tag_r));
+`endif
 
 endmodule
