@@ -6,6 +6,8 @@ bnt_pkg.sv
 csr/bnt_perf_counter.sv
 csr/bnt_csr.sv
 cmdq/bnt_cmd_queue.sv
+seq/bnt_seq_bitrev.sv
+seq/bnt_seq_fourstep_req.sv
 seq/bnt_seq_fourstep.sv
 seq/bnt_seq.sv
 bnt_top.sv

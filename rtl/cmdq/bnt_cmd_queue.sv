@@ -109,7 +109,6 @@ module bnt_cmd_queue
   logic                         gen_hi_eq_r;
   logic                         gen_lo_lt_r;
   logic                         resident_r;
-  logic                         bad_large_r;
   logic        [     END_W-1:0] src_end_r;
   logic        [     END_W-1:0] dst_end_r;
   logic        [     END_W-1:0] src2_end_r;
@@ -242,14 +241,11 @@ module bnt_cmd_queue
       bad_op_r <= desc_r.opcode == OP_RESERVED;
       bad_log_n_r <= desc_r.log_n == 0 || desc_r.log_n > LOG_N_W'(MAX_LOG_N);
       resident_r <= desc_r.log_n <= LOG_N_W'(LOG_ONCHIP);
-      // above the scratchpad only bit-reversed plain transforms are built
-      bad_large_r <= desc_r.log_n > LOG_N_W'(LOG_ONCHIP) &&
-          (desc_r.opcode == OP_POINTWISE || !desc_r.layout || desc_r.coset);
+      // pointwise chunks are plain bursts, so only four-step transforms need whole tiles
       bad_align_r <= desc_r.src[BEAT_ALIGN_W-1:0] != 0 || desc_r.dst[BEAT_ALIGN_W-1:0] != 0 ||
           (desc_r.opcode == OP_POINTWISE && desc_r.src2[BEAT_ALIGN_W-1:0] != 0) ||
-          (desc_r.log_n > LOG_N_W'(LOG_ONCHIP) &&
-           (desc_r.src[TILE_ALIGN_W-1:0] != 0 || desc_r.dst[TILE_ALIGN_W-1:0] != 0 ||
-            (desc_r.opcode == OP_POINTWISE && desc_r.src2[TILE_ALIGN_W-1:0] != 0)));
+          (desc_r.log_n > LOG_N_W'(LOG_ONCHIP) && desc_r.opcode != OP_POINTWISE &&
+           (desc_r.src[TILE_ALIGN_W-1:0] != 0 || desc_r.dst[TILE_ALIGN_W-1:0] != 0));
       // the upper half of a narrow modulus is zero, which makes this compare constant
       /* verilator lint_off UNSIGNED */
       gen_hi_lt_r <= desc_r.coset_gen[SLOT_W-1:HALF_W] < FIELD_MODULUS[SLOT_W-1:HALF_W];
@@ -286,7 +282,7 @@ module bnt_cmd_queue
 
   always_ff @(posedge i_clk) begin
     if (hold_r == HOLD_CHECK) begin
-      bad_desc_r <= bad_op_r || bad_log_n_r || bad_align_r || bad_large_r ||
+      bad_desc_r <= bad_op_r || bad_log_n_r || bad_align_r ||
           (desc_r.opcode != OP_POINTWISE && desc_r.coset &&
            !(gen_hi_lt_r || (gen_hi_eq_r && gen_lo_lt_r))) ||
           (!resident_r && source_overlap);
@@ -514,5 +510,14 @@ module bnt_cmd_queue
 
   a_desc_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_desc_valid |-> hold_r == HOLD_FETCH);
+
+  a_job_no_partial_overlap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_job_valid |-> resident_r || !source_overlap);
+
+  a_job_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_job_valid && !resident_r && o_job.desc.opcode != OP_POINTWISE |->
+      o_job.desc.src[TILE_ALIGN_W-1:0] == '0 && o_job.desc.dst[TILE_ALIGN_W-1:0] == '0);
 
 endmodule

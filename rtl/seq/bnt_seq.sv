@@ -460,6 +460,9 @@ module bnt_seq
       tw_req_r.stream_squares <= '0;
       tw_req_r.stream_log_wrap <= '0;
       tw_req_r.stream_log_batches <= '0;
+      tw_req_r.factor_in_stage <= 1'b0;
+      tw_req_r.factor_squares <= '0;
+      tw_req_r.stream_coset <= 1'b0;
     end
   end
 
@@ -517,6 +520,8 @@ module bnt_seq
       ld_req_r.tile <= 1'b0;
       ld_req_r.log_rows <= '0;
       ld_req_r.log_pitch <= '0;
+      ld_req_r.tile_shrink <= '0;
+      ld_req_r.spad_base <= '0;
       ld_req_r.index_base <= '0;
     end else if (ld_fire && ld_second_r) begin
       ld_req_r.addr <= job_r[ld_req_r.slot].src2;
@@ -556,6 +561,8 @@ module bnt_seq
       cmp_req_r.stage_buf <= stage_buf_r[cmp_slot];
       cmp_req_r.factor_buf <= factor_buf_r[cmp_slot];
       cmp_req_r.factor_wait <= 1'b0;
+      cmp_req_r.coset_pre <= 1'b0;
+      cmp_req_r.coset_post <= 1'b0;
     end
   end
 
@@ -580,6 +587,8 @@ module bnt_seq
       st_req_r.tile <= 1'b0;
       st_req_r.log_rows <= '0;
       st_req_r.log_pitch <= '0;
+      st_req_r.tile_shrink <= '0;
+      st_req_r.spad_base <= '0;
       st_req_r.index_base <= '0;
     end
   end
@@ -636,11 +645,15 @@ module bnt_seq
       .i_rst_n           (i_rst_n),
       .i_start           (fs_start),
       .i_slot            (i_job.slot),
-      .i_forward         (i_job.desc.opcode == OP_FORWARD),
+      .i_opcode          (i_job.desc.opcode),
+      .i_coset           (i_job.desc.coset),
+      .i_layout          (i_job.desc.layout),
       .i_log_n           (i_job.desc.log_n),
       .i_src             (i_job.desc.src),
       .i_dst             (i_job.desc.dst),
+      .i_src2            (i_job.desc.src2),
       .i_root            (i_job.desc.root),
+      .i_coset_gen       (i_job.desc.coset_gen),
       .i_abort           (i_abort),
       .o_result_valid    (fs_result_valid),
       .o_result          (fs_result),
@@ -789,5 +802,13 @@ module bnt_seq
 
   a_report_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) report |-> active_r[report_slot]);
+
+  // resident jobs move whole vectors and build their tables in their own buffers
+  a_resident_plain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !fs_active_r |-> (!o_ld_valid || (o_ld.tile_shrink == '0 && o_ld.spad_base == '0)) &&
+      (!o_st_valid || (o_st.tile_shrink == '0 && o_st.spad_base == '0)) &&
+      (!o_cmp_valid || (!o_cmp.coset_pre && !o_cmp.coset_post)) &&
+      (!o_tw_req_valid || (!o_tw_req.factor_in_stage && !o_tw_req.stream_coset)));
 
 endmodule

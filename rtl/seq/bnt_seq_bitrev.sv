@@ -355,10 +355,9 @@ module bnt_seq_bitrev
       end
       if (go[LD] && pick_slot_r[LD] == '0) busy_r[pick_buf_r[LD]] <= 1'b1;
       if (ld_ok && ld_head.close && !drop_r) loaded_r[ld_head.buf_sel] <= 1'b1;
-      if (i_st_read_done && read_head.close) begin
-        busy_r[read_head.buf_sel]   <= 1'b0;
-        loaded_r[read_head.buf_sel] <= 1'b0;
-      end
+      // the store side may reach the next batch of a buffer before its reads are done
+      if (go[ST] && pick_close_r[ST]) loaded_r[pick_buf_r[ST]] <= 1'b0;
+      if (i_st_read_done && read_head.close) busy_r[read_head.buf_sel] <= 1'b0;
       for (int unsigned b = 0; b < 2; b++) begin
         reads_left_r[b] <= reads_left_r[b] +
             FLIGHT_W'(fire[ST] && req_flight_r[ST].buf_sel == b[0]) -
@@ -451,8 +450,7 @@ module bnt_seq_bitrev
 
   a_store_after_batch_load :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      fire[ST] |-> loaded_r[req_flight_r[ST].buf_sel] &&
-      slot_loaded_r[req_flight_r[ST].buf_sel][req_flight_r[ST].slot]);
+      fire[ST] |-> slot_loaded_r[req_flight_r[ST].buf_sel][req_flight_r[ST].slot]);
 `endif
 
   // assertions

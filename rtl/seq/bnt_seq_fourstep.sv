@@ -8,14 +8,18 @@ module bnt_seq_fourstep
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic                  i_start,
-    input logic [  JOB_ID_W-1:0] i_slot,
-    input logic                  i_forward,
-    input logic [   LOG_N_W-1:0] i_log_n,
-    input logic [AXI_ADDR_W-1:0] i_src,
-    input logic [AXI_ADDR_W-1:0] i_dst,
-    input logic [    SLOT_W-1:0] i_root,
-    input logic                  i_abort,
+    input logic                     i_start,
+    input logic    [  JOB_ID_W-1:0] i_slot,
+    input opcode_e                  i_opcode,
+    input logic                     i_coset,
+    input logic                     i_layout,
+    input logic    [   LOG_N_W-1:0] i_log_n,
+    input logic    [AXI_ADDR_W-1:0] i_src,
+    input logic    [AXI_ADDR_W-1:0] i_dst,
+    input logic    [AXI_ADDR_W-1:0] i_src2,
+    input logic    [    SLOT_W-1:0] i_root,
+    input logic    [    SLOT_W-1:0] i_coset_gen,
+    input logic                     i_abort,
 
     output logic        o_result_valid,
     output job_status_t o_result,
@@ -47,22 +51,18 @@ module bnt_seq_fourstep
 );
 
   localparam int unsigned LO = LOG_ONCHIP;
-  localparam int unsigned COLUMN_LOG = LOG_ONCHIP - TILE_LOG_W;
   localparam int unsigned MAX_LOG_N = max_log_n(MODULUS, LOG_ONCHIP);
   localparam int unsigned BATCH_W = MAX_LOG_N > LOG_ONCHIP ? MAX_LOG_N - LOG_ONCHIP + 1 : 2;
-  localparam logic [255:0] MONT_ONE = r_mod_p(MODULUS, FIELD_W);
   localparam logic [MAX_LOG_N_LIMIT:0][255:0] NINV = ninv_table(MODULUS, FIELD_W);
-  localparam int unsigned LD = 0;
-  localparam int unsigned ST = 1;
-  localparam logic [AXI_ADDR_W-1:0] TILE_BYTES = AXI_ADDR_W'(SLOT_BYTES << TILE_LOG_W);
-  localparam logic [INDEX_W-1:0] TILE_ELEMS = INDEX_W'(1 << TILE_LOG_W);
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     FS_IDLE,
+    FS_ROOT,
     FS_GEOMETRY,
     FS_STRIDE,
     FS_BLOCK,
     FS_RUN,
+    FS_REVERSE,
     FS_CANCEL,
     FS_REPORT
   } fs_state_e;
@@ -70,121 +70,115 @@ module bnt_seq_fourstep
   typedef logic [BATCH_W-1:0] batch_t;
 
   // job
-  fs_state_e                                    state_r;
-  logic        [  JOB_ID_W-1:0]                 slot_r;
-  logic                                         forward_r;
-  logic        [   LOG_N_W-1:0]                 log_n_r;
-  logic        [AXI_ADDR_W-1:0]                 src_r;
-  logic        [AXI_ADDR_W-1:0]                 dst_r;
-  logic        [    SLOT_W-1:0]                 root_r;
-  batch_t                                       batches_r;
-  logic        [           1:0]                 pass_r;
-  logic        [           1:0]                 last_axis_r;
-  logic                                         column_r;
-  logic        [   LOG_N_W-1:0]                 log_m_r;
-  logic        [   LOG_N_W-1:0]                 pitch_r;
+  fs_state_e                    state_r;
+  logic        [  JOB_ID_W-1:0] slot_r;
+  logic                         forward_r;
+  logic                         pointwise_r;
+  logic                         coset_r;
+  logic                         reverse_first_r;
+  logic                         reverse_last_r;
+  logic        [   LOG_N_W-1:0] log_n_r;
+  logic        [AXI_ADDR_W-1:0] src_r;
+  logic        [AXI_ADDR_W-1:0] dst_r;
+  logic        [AXI_ADDR_W-1:0] src2_r;
+  logic        [    SLOT_W-1:0] root_r;
+  logic        [    SLOT_W-1:0] gen_r;
+  logic        [    SLOT_W-1:0] ninv_r;
+  batch_t                       batches_r;
+  logic        [           1:0] pass_r;
+  logic        [           1:0] last_axis_r;
 
-  // batch addresses, one generator each for loads and stores
-  logic        [           1:0][AXI_ADDR_W-1:0] addr_r;
-  logic        [           1:0][AXI_ADDR_W-1:0] block_addr_r;
-  logic        [           1:0][   INDEX_W-1:0] index_r;
-  logic        [           1:0][   INDEX_W-1:0] block_index_r;
-  logic        [AXI_ADDR_W-1:0]                 block_bytes_r;
-  logic        [   INDEX_W-1:0]                 block_elems_r;
-  batch_t                                       wrap_mask_r;
-  logic        [           1:0]                 advance;
-  logic        [           1:0]                 wrap;
 
   // batch counters of the current pass
-  batch_t                                       ld_batch_r;
-  batch_t                                       cmp_batch_r;
-  batch_t                                       cmp_count_r;
-  batch_t                                       st_batch_r;
-  batch_t                                       st_count_r;
+  batch_t                       ld_batch_r;
+  batch_t                       cmp_batch_r;
+  batch_t                       cmp_count_r;
+  batch_t                       st_batch_r;
+  batch_t                       st_count_r;
 
   // buffer owners
-  logic        [           1:0]                 ld_own_r;
-  logic        [           1:0]                 data_r;
-  logic        [           1:0]                 cmp_own_r;
-  logic        [           1:0]                 res_r;
-  logic        [           1:0]                 st_own_r;
-  logic                                         ld_done_buf_r;
-  logic                                         read_buf_r;
-  logic                                         cmp_buf_r;
-  logic        [           1:0]                 ld_flight_r;
-  logic        [           1:0]                 st_flight_r;
+  logic        [           1:0] ld_own_r;
+  logic        [           1:0] data_r;
+  logic        [           1:0] cmp_own_r;
+  logic        [           1:0] res_r;
+  logic        [           1:0] st_own_r;
+  logic                         ld_done_buf_r;
+  logic                         ld_half_r;
+  logic                         ld_half_ok_r;
+  logic                         read_buf_r;
+  logic                         cmp_buf_r;
+  logic        [           2:0] ld_flight_r;
+  logic        [           1:0] st_flight_r;
 
   // twiddle tables
-  logic        [           1:0]                 tw_next_r;
-  logic        [           1:0]                 tw_pass_r;
-  logic                                         tw_wait_r;
-  logic                                         tw_ok_r;
+  logic        [           1:0] tw_next_r;
+  logic        [           1:0] tw_pass_r;
+  logic                         tw_wait_r;
+  logic                         tw_ok_r;
 
   // outcome
-  logic                                         bad_root_r;
-  logic                                         axi_err_r;
-  logic                                         abort_r;
-  logic                                         drop_r;
-  logic                                         complete_r;
-  job_status_t                                  axi_status_r;
-  logic        [   INDEX_W-1:0]                 nc_index_r;
+  logic                         bad_root_r;
+  logic                         axi_err_r;
+  logic                         abort_r;
+  logic                         drop_r;
+  logic                         complete_r;
+  job_status_t                  axi_status_r;
+  logic        [   INDEX_W-1:0] nc_index_r;
+  logic                         rev_nc_r;
+  logic        [   INDEX_W-1:0] rev_index_r;
 
-  logic                                         tw_req_valid_r;
-  tw_req_t                                      tw_req_r;
-  logic                                         ld_valid_r;
-  dma_req_t                                     ld_req_r;
-  logic                                         cmp_valid_r;
-  cmp_req_t                                     cmp_req_r;
-  logic                                         st_valid_r;
-  dma_req_t                                     st_req_r;
-  logic                                         cancel_r;
-  logic                                         result_valid_r;
-  job_status_t                                  result_r;
+  logic                         tw_req_valid_r;
+  tw_req_t                      tw_req;
+  logic                         ld_valid_r;
+  logic                         ld_second_r;
+  dma_req_t                     ld_req;
+  logic                         cmp_valid_r;
+  cmp_req_t                     cmp_req;
+  logic                         st_valid_r;
+  dma_req_t                     st_req;
+  logic                         cancel_r;
+  logic                         result_valid_r;
+  job_status_t                  result_r;
 
-  logic        [           1:0]                 pass_axis;
-  logic        [           1:0]                 tw_axis;
-  logic                                         tw_column;
-  logic        [   LOG_N_W-1:0]                 tw_log_m;
-  logic                                         run;
-  logic                                         stop_loads;
-  logic                                         stop_work;
-  logic                                         tables_ok;
-  logic                                         ld_free;
-  logic                                         ld_go;
-  logic                                         ld_fire;
-  logic                                         cmp_go;
-  logic                                         cmp_fire;
-  logic                                         st_go;
-  logic                                         st_fire;
-  logic                                         tw_go;
-  logic                                         tw_fire;
-  logic                                         ld_error;
-  logic                                         st_error;
-  logic                                         ld_nc;
-  logic                                         checked;
-  logic                                         data_idle;
-  logic                                         drained;
-  logic                                         last_pass;
-  logic                                         pass_done;
-  logic                                         finish;
-  job_status_t                                  final_status;
+  // bit-reversal pass
+  logic                         rev_start_r;
+  logic                         reversing;
+  logic                         rev_busy;
+  logic                         rev_done;
+  job_status_t                  rev_status;
+  logic                         rev_ld_valid;
+  dma_req_t                     rev_ld;
+  logic                         rev_st_valid;
+  dma_req_t                     rev_st;
+  logic                         ld_done_valid;
+  logic                         st_read_done;
+  logic                         st_done_valid;
 
-  // pass geometry from the axis (1 to 3), axis 1 has the largest stride
-  function automatic logic [1:0] axis_of(input logic forward, input logic [1:0] last_axis,
-                                         input logic [1:0] pass);
-    return forward ? pass + 2'd1 : last_axis - pass;
-  endfunction
-
-  function automatic logic [LOG_N_W-1:0] log_m_of(
-      input logic [LOG_N_W-1:0] log_n, input logic [1:0] last_axis, input logic [1:0] axis);
-    if (axis != last_axis) return LOG_N_W'(COLUMN_LOG);
-    return log_n - LOG_N_W'(COLUMN_LOG) * LOG_N_W'(last_axis - 2'd1);
-  endfunction
-
-  function automatic logic [LOG_N_W-1:0] pitch_of(input logic [LOG_N_W-1:0] log_n,
-                                                  input logic [1:0] axis);
-    return log_n - LOG_N_W'(COLUMN_LOG) * LOG_N_W'(axis);
-  endfunction
+  logic                         run;
+  logic                         stop_loads;
+  logic                         stop_work;
+  logic                         tables_ok;
+  logic                         ld_free;
+  logic                         ld_go;
+  logic                         ld_fire;
+  logic                         cmp_go;
+  logic                         cmp_fire;
+  logic                         st_go;
+  logic                         st_fire;
+  logic                         tw_go;
+  logic                         tw_fire;
+  logic                         ld_error;
+  logic                         st_error;
+  logic                         ld_nc;
+  logic                         checked;
+  logic                         data_idle;
+  logic                         drained;
+  logic                         last_pass;
+  logic                         pass_done;
+  logic                         finish;
+  logic                         ending;
+  logic                         root_ok;
+  job_status_t                  final_status;
 
   function automatic logic [255:0] ninv(input logic [LOG_N_W-1:0] log_n);
     logic [255:0] value;
@@ -194,25 +188,6 @@ module bnt_seq_fourstep
     end
     return value;
   endfunction
-
-  // A 64-bit add does not fit the cycle, so the upper half is formed for both carries.
-  localparam int unsigned ADDR_HALF_W = AXI_ADDR_W / 2;
-
-  function automatic logic [AXI_ADDR_W-1:0] addr_add(input logic [AXI_ADDR_W-1:0] a,
-                                                     input logic [AXI_ADDR_W-1:0] b);
-    logic [ADDR_HALF_W:0] low;
-    logic [ADDR_HALF_W-1:0] high;
-    logic [ADDR_HALF_W-1:0] high_carry;
-    low = {1'b0, a[ADDR_HALF_W-1:0]} + {1'b0, b[ADDR_HALF_W-1:0]};
-    high = a[AXI_ADDR_W-1:ADDR_HALF_W] + b[AXI_ADDR_W-1:ADDR_HALF_W];
-    high_carry = a[AXI_ADDR_W-1:ADDR_HALF_W] + b[AXI_ADDR_W-1:ADDR_HALF_W] + 1'b1;
-    return {low[ADDR_HALF_W] ? high_carry : high, low[ADDR_HALF_W-1:0]};
-  endfunction
-
-  assign pass_axis = axis_of(forward_r, last_axis_r, pass_r);
-  assign tw_axis = axis_of(forward_r, last_axis_r, tw_next_r);
-  assign tw_column = tw_axis != last_axis_r;
-  assign tw_log_m = log_m_of(log_n_r, last_axis_r, tw_axis);
 
   // issue conditions
   assign run = state_r == FS_RUN;
@@ -236,16 +211,24 @@ module bnt_seq_fourstep
   assign st_fire = st_valid_r && i_st_ready;
 
   // the next pass's stage tables go into the stage buffer once the last compute is done
-  assign tw_go = state_r != FS_IDLE && !stop_work && !tw_req_valid_r && !tw_wait_r &&
-      tw_next_r != last_axis_r &&
+  assign tw_go = state_r != FS_IDLE && !pointwise_r && !stop_work && !tw_req_valid_r &&
+      !tw_wait_r && tw_next_r != last_axis_r &&
       (tw_next_r == 2'd0 || (run && tw_next_r == pass_r + 2'd1 && cmp_count_r == batches_r));
   assign tw_fire = tw_req_valid_r && i_tw_req_ready;
 
+  // done events go to the bit-reversal pass while it runs
+  assign reversing = state_r == FS_REVERSE;
+  assign ld_done_valid = i_ld_done_valid && !reversing;
+  assign st_read_done = i_st_read_done && !reversing;
+  assign st_done_valid = i_st_done_valid && !reversing;
+
   // outcomes
-  assign ld_error = i_ld_done_valid && i_ld_done.status.code == ST_AXI_ERROR;
-  assign st_error = i_st_done_valid && i_st_done.status.code == ST_AXI_ERROR;
-  // later passes read the job's own results, which are canonical
-  assign ld_nc = i_ld_done_valid && i_ld_done.status.code == ST_NON_CANONICAL && pass_r == '0;
+  assign ld_error = ld_done_valid && i_ld_done.status.code == ST_AXI_ERROR;
+  assign st_error = st_done_valid && i_st_done.status.code == ST_AXI_ERROR;
+  // Only the pass that reads the source checks it. Later passes, and the first pass after a
+  // bit-reversal pass, read the job's own results.
+  assign ld_nc = ld_done_valid && i_ld_done.status.code == ST_NON_CANONICAL && pass_r == '0 &&
+      !reverse_first_r;
   assign checked = ld_batch_r == batches_r && ld_own_r == '0;
   assign data_idle = !ld_valid_r && ld_own_r == '0 && !cmp_valid_r && cmp_own_r == '0 &&
       !st_valid_r && st_own_r == '0 && st_flight_r == '0;
@@ -254,6 +237,9 @@ module bnt_seq_fourstep
   assign pass_done = !stop_work && st_count_r == batches_r && data_idle &&
       (last_pass || tw_next_r == pass_r + 2'd2);
   assign finish = run && drained && (stop_loads || (drop_r && checked));
+  assign root_ok = tw_ok_r && !tw_wait_r && tw_next_r != '0;
+  assign ending = (state_r == FS_ROOT && stop_loads && drained) ||
+      (reversing && rev_done && (stop_loads || rev_status.code != ST_DONE));
 
   always_comb begin
     final_status = '0;
@@ -266,6 +252,9 @@ module bnt_seq_fourstep
     end else if (drop_r && checked) begin
       final_status.code  = ST_NON_CANONICAL;
       final_status.index = nc_index_r;
+    end else if (rev_nc_r && !abort_r) begin
+      final_status.code  = ST_NON_CANONICAL;
+      final_status.index = rev_index_r;
     end else begin
       final_status.code = ST_ABORTED;
     end
@@ -279,14 +268,26 @@ module bnt_seq_fourstep
       complete_r <= 1'b0;
       cancel_r <= 1'b0;
       result_valid_r <= 1'b0;
+      rev_start_r <= 1'b0;
     end else begin
       result_valid_r <= 1'b0;
+      rev_start_r <= 1'b0;
       case (state_r)
         FS_IDLE: begin
           if (i_start) begin
-            state_r <= FS_GEOMETRY;
+            state_r <= i_opcode == OP_INVERSE && !i_layout ? FS_ROOT : FS_GEOMETRY;
             pass_r <= '0;
             complete_r <= 1'b0;
+          end
+        end
+        // an inverse job reorders its source only after the root check has passed
+        FS_ROOT: begin
+          if (ending) begin
+            state_r  <= i_tw_req_ready ? FS_REPORT : FS_CANCEL;
+            cancel_r <= !i_tw_req_ready;
+          end else if (!stop_loads && root_ok) begin
+            state_r <= FS_REVERSE;
+            rev_start_r <= 1'b1;
           end
         end
         FS_GEOMETRY: state_r <= FS_STRIDE;
@@ -300,13 +301,27 @@ module bnt_seq_fourstep
             state_r  <= i_tw_req_ready ? FS_REPORT : FS_CANCEL;
             cancel_r <= !i_tw_req_ready;
           end else if (pass_done) begin
-            if (last_pass) begin
+            if (last_pass && reverse_last_r) begin
+              state_r <= FS_REVERSE;
+              rev_start_r <= 1'b1;
+            end else if (last_pass) begin
               state_r <= FS_REPORT;
               complete_r <= 1'b1;
             end else begin
               state_r <= FS_GEOMETRY;
               pass_r  <= pass_r + 2'd1;
             end
+          end
+        end
+        FS_REVERSE: begin
+          if (ending) begin
+            state_r  <= i_tw_req_ready ? FS_REPORT : FS_CANCEL;
+            cancel_r <= !i_tw_req_ready;
+          end else if (rev_done && reverse_first_r) begin
+            state_r <= FS_GEOMETRY;
+          end else if (rev_done) begin
+            state_r <= FS_REPORT;
+            complete_r <= 1'b1;
           end
         end
         FS_CANCEL: begin
@@ -327,54 +342,22 @@ module bnt_seq_fourstep
   always_ff @(posedge i_clk) begin
     if (i_start && state_r == FS_IDLE) begin
       slot_r <= i_slot;
-      forward_r <= i_forward;
+      forward_r <= i_opcode == OP_FORWARD;
+      pointwise_r <= i_opcode == OP_POINTWISE;
+      coset_r <= i_coset && i_opcode != OP_POINTWISE;
+      reverse_first_r <= i_opcode == OP_INVERSE && !i_layout;
+      reverse_last_r <= i_opcode == OP_FORWARD && !i_layout;
       log_n_r <= i_log_n;
-      last_axis_r <= i_log_n > LOG_N_W'(2 * LO - 3) ? 2'd3 : 2'd2;
+      last_axis_r <= i_opcode == OP_POINTWISE ? 2'd1 : i_log_n > LOG_N_W'(2 * LO - 3) ? 2'd3 : 2'd2;
       src_r <= i_src;
       dst_r <= i_dst;
+      src2_r <= i_src2;
       root_r <= i_root;
+      gen_r <= i_coset_gen;
+      ninv_r <= ninv(i_log_n);
       batches_r <= batch_t'(1) << (i_log_n - LOG_N_W'(LO));
     end
-    if (state_r == FS_GEOMETRY) begin
-      column_r <= pass_axis != last_axis_r;
-      log_m_r  <= log_m_of(log_n_r, last_axis_r, pass_axis);
-      pitch_r  <= pass_axis != last_axis_r ? pitch_of(log_n_r, pass_axis) : '0;
-    end
-    // column batches move to the next block after 2^(pitch-3) batches, row batches every batch
-    if (state_r == FS_STRIDE) begin
-      wrap_mask_r <= column_r ? ~(~batch_t'(0) << (pitch_r - LOG_N_W'(TILE_LOG_W))) : '0;
-      block_bytes_r <= AXI_ADDR_W'(SLOT_BYTES) <<
-          (column_r ? pitch_r + LOG_N_W'(COLUMN_LOG) : LOG_N_W'(LO));
-      block_elems_r <= INDEX_W'(1) << (column_r ? pitch_r + LOG_N_W'(COLUMN_LOG) : LOG_N_W'(LO));
-    end
     if (state_r == FS_REPORT) result_r <= final_status;
-  end
-
-  // running batch addresses, one add per register and cycle
-  assign advance  = {st_go, ld_go};
-  assign wrap[LD] = (ld_batch_r & wrap_mask_r) == wrap_mask_r;
-  assign wrap[ST] = (st_batch_r & wrap_mask_r) == wrap_mask_r;
-
-  for (genvar channel = 0; channel < 2; channel++) begin : g_address
-    always_ff @(posedge i_clk) begin
-      if (state_r == FS_STRIDE) begin
-        addr_r[channel]  <= channel == LD && pass_r == '0 ? src_r : dst_r;
-        index_r[channel] <= '0;
-      end else if (state_r == FS_BLOCK) begin
-        block_addr_r[channel]  <= addr_add(addr_r[channel], block_bytes_r);
-        block_index_r[channel] <= block_elems_r;
-      end else if (advance[channel]) begin
-        if (wrap[channel]) begin
-          addr_r[channel] <= block_addr_r[channel];
-          index_r[channel] <= block_index_r[channel];
-          block_addr_r[channel] <= addr_add(block_addr_r[channel], block_bytes_r);
-          block_index_r[channel] <= block_index_r[channel] + block_elems_r;
-        end else begin
-          addr_r[channel]  <= addr_add(addr_r[channel], TILE_BYTES);
-          index_r[channel] <= index_r[channel] + TILE_ELEMS;
-        end
-      end
-    end
   end
 
   // batches and buffer owners
@@ -391,6 +374,7 @@ module bnt_seq_fourstep
       res_r <= '0;
       st_own_r <= '0;
       ld_done_buf_r <= 1'b0;
+      ld_half_r <= 1'b0;
       read_buf_r <= 1'b0;
       ld_flight_r <= '0;
       st_flight_r <= '0;
@@ -415,12 +399,16 @@ module bnt_seq_fourstep
         data_r[ld_batch_r[0]] <= 1'b0;
         res_r[ld_batch_r[0]] <= 1'b0;
       end
-      if (i_ld_done_valid) begin
+      // a pointwise batch is loaded once both of its sources are in
+      if (ld_done_valid && pointwise_r && !ld_half_r) begin
+        ld_half_r <= 1'b1;
+      end else if (ld_done_valid) begin
+        ld_half_r <= 1'b0;
         ld_own_r[ld_done_buf_r] <= 1'b0;
-        data_r[ld_done_buf_r] <= i_ld_done.status.code == ST_DONE;
+        data_r[ld_done_buf_r] <= i_ld_done.status.code == ST_DONE && (!ld_half_r || ld_half_ok_r);
         ld_done_buf_r <= !ld_done_buf_r;
       end
-      ld_flight_r <= ld_flight_r + 2'(ld_fire) - 2'(i_ld_done_valid);
+      ld_flight_r <= ld_flight_r + 3'(ld_fire) - 3'(ld_done_valid);
 
       if (cmp_go) begin
         cmp_batch_r <= cmp_batch_r + 1'b1;
@@ -438,17 +426,18 @@ module bnt_seq_fourstep
         st_own_r[st_batch_r[0]] <= 1'b1;
         res_r[st_batch_r[0]] <= 1'b0;
       end
-      if (i_st_read_done) begin
+      if (st_read_done) begin
         st_own_r[read_buf_r] <= 1'b0;
         read_buf_r <= !read_buf_r;
       end
-      if (i_st_done_valid) st_count_r <= st_count_r + 1'b1;
-      st_flight_r <= st_flight_r + 2'(st_fire) - 2'(i_st_done_valid);
+      if (st_done_valid) st_count_r <= st_count_r + 1'b1;
+      st_flight_r <= st_flight_r + 2'(st_fire) - 2'(st_done_valid);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (cmp_go) cmp_buf_r <= cmp_batch_r[0];
+    if (ld_done_valid && !ld_half_r) ld_half_ok_r <= i_ld_done.status.code == ST_DONE;
   end
 
   // twiddle requests and outcome
@@ -464,11 +453,13 @@ module bnt_seq_fourstep
     end else begin
       if (i_start && state_r == FS_IDLE) begin
         tw_next_r <= '0;
-        tw_ok_r <= 1'b0;
+        // pointwise jobs build no tables
+        tw_ok_r <= i_opcode == OP_POINTWISE;
         bad_root_r <= 1'b0;
         axi_err_r <= 1'b0;
         abort_r <= i_abort;
         drop_r <= 1'b0;
+        rev_nc_r <= 1'b0;
       end else if (state_r != FS_IDLE && i_abort) begin
         abort_r <= 1'b1;
       end
@@ -485,13 +476,18 @@ module bnt_seq_fourstep
       end
       if (ld_error || st_error) axi_err_r <= 1'b1;
       if (ld_nc) drop_r <= 1'b1;
+      if (reversing && rev_done && rev_status.code == ST_AXI_ERROR) axi_err_r <= 1'b1;
+      if (reversing && rev_done && rev_status.code == ST_NON_CANONICAL) rev_nc_r <= 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (tw_go) tw_pass_r <= tw_next_r;
+    if (i_start && state_r == FS_IDLE) tw_pass_r <= '0;
+    else if (tw_go) tw_pass_r <= tw_next_r;
     if (ld_error && !axi_err_r) axi_status_r <= i_ld_done.status;
     else if (st_error && !axi_err_r) axi_status_r <= i_st_done.status;
+    else if (reversing && rev_done && !axi_err_r) axi_status_r <= rev_status;
+    if (reversing && rev_done) rev_index_r <= rev_status.index;
     if (ld_nc && (!drop_r || i_ld_done.status.index < nc_index_r)) begin
       nc_index_r <= i_ld_done.status.index;
     end
@@ -502,13 +498,16 @@ module bnt_seq_fourstep
     if (!i_rst_n) begin
       tw_req_valid_r <= 1'b0;
       ld_valid_r <= 1'b0;
+      ld_second_r <= 1'b0;
       cmp_valid_r <= 1'b0;
       st_valid_r <= 1'b0;
     end else begin
       if (tw_go) tw_req_valid_r <= 1'b1;
       else if (tw_fire) tw_req_valid_r <= 1'b0;
       if (ld_go) ld_valid_r <= 1'b1;
-      else if (ld_fire) ld_valid_r <= 1'b0;
+      else if (ld_fire) ld_valid_r <= ld_second_r;
+      if (ld_go) ld_second_r <= pointwise_r;
+      else if (ld_fire) ld_second_r <= 1'b0;
       if (cmp_go) cmp_valid_r <= 1'b1;
       else if (cmp_fire) cmp_valid_r <= 1'b0;
       if (st_go) st_valid_r <= 1'b1;
@@ -516,74 +515,86 @@ module bnt_seq_fourstep
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (tw_go) begin
-      tw_req_r <= '0;
-      tw_req_r.slot <= slot_r;
-      tw_req_r.root <= root_r;
-      tw_req_r.log_n <= tw_log_m;
-      tw_req_r.pre_squares <= log_n_r - tw_log_m;
-      tw_req_r.stage_buf <= 1'b0;
-      tw_req_r.factor_buf <= 1'b1;
-      tw_req_r.factor_start <= !forward_r && tw_axis == 2'd1 ? ninv(log_n_r) : MONT_ONE;
-      if (tw_column) begin
-        tw_req_r.stream_en <= 1'b1;
-        tw_req_r.stream_squares <= LOG_N_W'(COLUMN_LOG) * LOG_N_W'(tw_axis - 2'd1);
-        tw_req_r.stream_log_wrap <= pitch_of(log_n_r, tw_axis) - LOG_N_W'(TILE_LOG_W);
-        tw_req_r.stream_log_batches <= log_n_r - LOG_N_W'(LO);
-      end
-    end
-    if (ld_go) begin
-      ld_req_r.slot <= slot_r;
-      ld_req_r.addr <= addr_r[LD];
-      ld_req_r.log_n <= LOG_N_W'(LO);
-      ld_req_r.buf_sel <= ld_batch_r[0];
-      ld_req_r.to_twiddle <= 1'b0;
-      ld_req_r.bitrev <= 1'b0;
-      ld_req_r.tile <= column_r;
-      ld_req_r.log_rows <= column_r ? LOG_N_W'(COLUMN_LOG) : '0;
-      ld_req_r.log_pitch <= pitch_r;
-      ld_req_r.index_base <= index_r[LD];
-    end
-    if (cmp_go) begin
-      cmp_req_r <= '0;
-      cmp_req_r.slot <= slot_r;
-      cmp_req_r.buf_sel <= cmp_batch_r[0];
-      cmp_req_r.log_n <= LOG_N_W'(LO);
-      cmp_req_r.log_m <= log_m_r;
-      cmp_req_r.dif <= forward_r;
-      cmp_req_r.pre_scale <= column_r && !forward_r;
-      cmp_req_r.post_scale <= column_r && forward_r;
-      cmp_req_r.scale_table <= column_r;
-      cmp_req_r.stage_buf <= 1'b0;
-      cmp_req_r.factor_buf <= 1'b1;
-      cmp_req_r.factor_wait <= column_r;
-    end
-    if (st_go) begin
-      st_req_r.slot <= slot_r;
-      st_req_r.addr <= addr_r[ST];
-      st_req_r.log_n <= LOG_N_W'(LO);
-      st_req_r.buf_sel <= st_batch_r[0];
-      st_req_r.to_twiddle <= 1'b0;
-      st_req_r.bitrev <= 1'b0;
-      st_req_r.tile <= column_r;
-      st_req_r.log_rows <= column_r ? LOG_N_W'(COLUMN_LOG) : '0;
-      st_req_r.log_pitch <= pitch_r;
-      st_req_r.index_base <= index_r[ST];
-    end
-  end
-
   assign o_result_valid = result_valid_r;
   assign o_result = result_r;
   assign o_tw_req_valid = tw_req_valid_r;
-  assign o_tw_req = tw_req_r;
+  assign o_tw_req = tw_req;
   assign o_tw_cancel = cancel_r;
-  assign o_ld_valid = ld_valid_r;
-  assign o_ld = ld_req_r;
+  assign o_ld_valid = reversing ? rev_ld_valid : ld_valid_r;
+  assign o_ld = reversing ? rev_ld : ld_req;
   assign o_cmp_valid = cmp_valid_r;
-  assign o_cmp = cmp_req_r;
-  assign o_st_valid = st_valid_r;
-  assign o_st = st_req_r;
+  assign o_cmp = cmp_req;
+  assign o_st_valid = reversing ? rev_st_valid : st_valid_r;
+  assign o_st = reversing ? rev_st : st_req;
+
+  bnt_seq_fourstep_req #(
+      .LOG_ONCHIP(LOG_ONCHIP),
+      .FIELD_W   (FIELD_W),
+      .MODULUS   (MODULUS),
+      .BATCH_W   (BATCH_W)
+  ) u_req (
+      .i_clk          (i_clk),
+      .i_slot         (slot_r),
+      .i_forward      (forward_r),
+      .i_pointwise    (pointwise_r),
+      .i_coset        (coset_r),
+      .i_reverse_first(reverse_first_r),
+      .i_log_n        (log_n_r),
+      .i_last_axis    (last_axis_r),
+      .i_src          (src_r),
+      .i_dst          (dst_r),
+      .i_src2         (src2_r),
+      .i_root         (root_r),
+      .i_coset_gen    (gen_r),
+      .i_ninv         (ninv_r),
+      .i_geometry     (state_r == FS_GEOMETRY),
+      .i_stride       (state_r == FS_STRIDE),
+      .i_block        (state_r == FS_BLOCK),
+      .i_pass         (pass_r),
+      .i_tw_pass      (tw_next_r),
+      .i_tw_go        (tw_go),
+      .i_ld_go        (ld_go),
+      .i_ld_second    (ld_fire && ld_second_r),
+      .i_cmp_go       (cmp_go),
+      .i_st_go        (st_go),
+      .i_ld_batch     (ld_batch_r),
+      .i_cmp_buf      (cmp_batch_r[0]),
+      .i_st_batch     (st_batch_r),
+      .o_tw_req       (tw_req),
+      .o_ld           (ld_req),
+      .o_cmp          (cmp_req),
+      .o_st           (st_req)
+  );
+
+  // bit-reversal pass, forward after the last pass in place, inverse before the first pass
+  bnt_seq_bitrev #(
+      .LOG_ONCHIP(LOG_ONCHIP),
+      .MAX_LOG_N (MAX_LOG_N)
+  ) u_bitrev (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_start        (rev_start_r),
+      .i_slot         (slot_r),
+      .i_log_n        (log_n_r),
+      .i_src          (reverse_first_r ? src_r : dst_r),
+      .i_dst          (dst_r),
+      .i_check        (reverse_first_r),
+      .i_stop         (stop_loads),
+      .o_busy         (rev_busy),
+      .o_done         (rev_done),
+      .o_status       (rev_status),
+      .o_ld_valid     (rev_ld_valid),
+      .o_ld           (rev_ld),
+      .i_ld_ready     (i_ld_ready && reversing),
+      .i_ld_done_valid(i_ld_done_valid && reversing),
+      .i_ld_done      (i_ld_done),
+      .o_st_valid     (rev_st_valid),
+      .o_st           (rev_st),
+      .i_st_ready     (i_st_ready && reversing),
+      .i_st_read_done (i_st_read_done && reversing),
+      .i_st_done_valid(i_st_done_valid && reversing),
+      .i_st_done      (i_st_done)
+  );
 
   // assertions
   a_start_idle :
@@ -645,7 +656,7 @@ module bnt_seq_fourstep
 
   a_ld_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_ld_done_valid |-> ld_flight_r != '0 && ld_own_r[ld_done_buf_r]);
+      ld_done_valid |-> ld_flight_r != '0 && ld_own_r[ld_done_buf_r]);
 
   a_cmp_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -653,14 +664,43 @@ module bnt_seq_fourstep
 
   a_read_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_st_read_done |-> st_own_r[read_buf_r] && !(st_valid_r && st_req_r.buf_sel == read_buf_r));
+      st_read_done |-> st_own_r[read_buf_r] && !(st_valid_r && st_req.buf_sel == read_buf_r));
 
   a_st_done_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_st_done_valid |-> st_flight_r != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) st_done_valid |-> st_flight_r != '0);
 
   a_done_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_ld_done_valid |-> i_ld_done.slot == slot_r) and
       (i_st_done_valid |-> i_st_done.slot == slot_r));
+
+  a_pointwise_no_tables :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pointwise_r && state_r != FS_IDLE |-> !tw_req_valid_r && !tw_wait_r);
+
+  a_pointwise_both_loads :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cmp_go |-> !(ld_half_r && ld_done_buf_r == cmp_batch_r[0]));
+
+  a_second_load_pointwise :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ld_second_r |-> pointwise_r && ld_valid_r && !o_ld.to_twiddle);
+
+  a_reverse_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      reversing |-> data_idle && !cmp_valid_r && !tw_req_valid_r);
+
+  a_reverse_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rev_start_r |-> !rev_busy && (reverse_last_r ? complete_r == 1'b0 && last_pass :
+      reverse_first_r && tw_ok_r && !bad_root_r && pass_r == '0));
+
+  a_reverse_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !reversing |-> !rev_busy && !rev_ld_valid && !rev_st_valid && !rev_done);
+
+  a_reverse_layout :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      reversing |-> reverse_first_r || reverse_last_r);
 
 endmodule
