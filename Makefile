@@ -237,7 +237,7 @@ LONG_RUN = $(PYTHON) dv/run_top.py --cases dv/tests/cases/long --out $(BUILD)/lo
   --timeout $(LONG_TIMEOUT) --gen "$(PYTHON) dv/model/long_case.py {case} {out}" \
   --build "$(TOP_SIM_BUILD)" --run "$(TOP_SIM_RUN)"
 
-.PHONY: test-long-2p24 test-long-2p24-w64 test-long-2p20-w256
+.PHONY: test-long-2p24 test-long-2p24-w64 test-long-2p20-w256 test-long-2p21-coset test-long-2p20-coset-perf
 
 test-long-2p24:
 	$(LONG_RUN) --max-cycles 1000000000 --only long_2p24
@@ -247,6 +247,12 @@ test-long-2p24-w64:
 
 test-long-2p20-w256:
 	$(LONG_RUN) --max-cycles 100000000 --only long_2p20_w256
+
+test-long-2p21-coset:
+	$(LONG_RUN) --max-cycles 100000000 --only long_2p21_coset_w32
+
+test-long-2p20-coset-perf:
+	$(LONG_RUN) --max-cycles 50000000 --only long_2p20_coset_perf_w32
 
 clean:
 	rm -rf $(BUILD)

@@ -58,6 +58,16 @@ REG_PERF_JOBS = 0x070
 REG_PERF_CTRL = 0x074
 REG_PERF_SCALE_OPS_LO = 0x078
 REG_PERF_SCALE_OPS_HI = 0x07C
+REG_PERF_STALL_AR_LO = 0x080
+REG_PERF_STALL_AR_HI = 0x084
+REG_PERF_STALL_R_LO = 0x088
+REG_PERF_STALL_R_HI = 0x08C
+REG_PERF_STALL_AW_LO = 0x090
+REG_PERF_STALL_AW_HI = 0x094
+REG_PERF_STALL_W_LO = 0x098
+REG_PERF_STALL_W_HI = 0x09C
+REG_PERF_STALL_B_LO = 0x0A0
+REG_PERF_STALL_B_HI = 0x0A4
 
 IRQ_JOB_DONE = 1
 IRQ_JOB_ERROR = 2
@@ -461,9 +471,9 @@ class Block:
         }
         return values.get(offset, 0)
 
-    def apb_write(self, offset, value):
+    def apb_write(self, offset, value, busy=False):
         value &= 0xFFFFFFFF
-        idle = not self.enable
+        idle = not self.enable and not busy
         if offset == REG_CTRL:
             if value & 2:
                 self.enable = 0
@@ -595,14 +605,23 @@ class Block:
             for source in addresses[0:1] + addresses[2:]:
                 if source != desc.dst and overlaps(source, length, desc.dst, length):
                     return True
-            if not transform or desc.layout == 0 or desc.coset:
-                return True
         return False
 
     def four_step(self, desc):
         """A transform that passes through memory; it runs with no other job in flight."""
         transform = desc.opcode in (OP_FORWARD, OP_INVERSE)
         return transform and desc.log_n > self.log_onchip and not self.bad_descriptor(desc)
+
+    def chunked(self, desc):
+        """A pointwise job of more than one chunk; it runs alone like a four-step transform."""
+        return desc.opcode == OP_POINTWISE and desc.log_n > self.log_onchip and not self.bad_descriptor(desc)
+
+    def runs_alone(self, desc):
+        return self.four_step(desc) or self.chunked(desc)
+
+    def memory_passes(self, desc):
+        """Passes of a four-step job, with the bit-reversal pass of LAYOUT 0."""
+        return passes(desc.log_n, self.log_onchip) + (1 if desc.layout == 0 else 0)
 
     def counted_rule_outcome(self, desc, four_step):
         """A rule with a skip count lets that many bursts through first. Each pass of a four-step
@@ -622,7 +641,7 @@ class Block:
         vector = self.mem.read_vector(desc.src, desc.n)
         if any(not self.fld.is_canonical(v) for v in vector):
             raise ModelError("a counted rule on a job with a non-canonical element")
-        for pass_index in range(passes(desc.log_n, self.log_onchip)):
+        for pass_index in range(self.memory_passes(desc)):
             read_base = desc.src if pass_index == 0 else desc.dst
             base = read_base if rule.kind == "r" else desc.dst
             if not rule.hits(base, length):

@@ -33,7 +33,8 @@ A case is a JSON object:
               resident sizes unless max_log_n is given
     statwait  wait for every status write the model expects, no checks
     check     check memory and registers ("full": every buffer)
-    apbw      {"offset": hex, "value": hex} (the model follows the write)
+    apbw      {"offset": hex, "value": hex, "busy": true when STATUS.BUSY is known to be
+              set} (the model follows the write)
     apbr      {"offset": hex, "expect": hex, "mask": hex}; expect defaults to the model
     poll      {"offset", "expect", "mask", "cycles"}
     irq       {"level": 0 | 1, "cycles": n}
@@ -54,6 +55,11 @@ A case is a JSON object:
     period    {"first", "last", "max"}
     cycles    {"label": text}
     show      {"offset": hex, "label": text}
+    stallcheck {"min": n}: with the bus idle, compare the PERF_STALL counters with the
+              testbench's counts since the last clear; AR, AW and W need at least n stalls
+    apberr    {"kind": "r" | "w", "offset": hex, "value": hex, "expect": 0 | 1}: the access
+              ends with that PSLVERR, and a read with PSLVERR returns zero
+    rocheck   {"offset": hex, "value": hex}: a write of the value leaves the register as read
 
 A job is {"type": "forward" | "inverse" | "pointwise" | "reserved",
 "log_n", "layout", "coset", "irq", "src", "dst", "src2" (buffer names or
@@ -133,9 +139,9 @@ class Generator:
     def comment(self, text):
         self.body.append("# " + text)
 
-    def apbw(self, offset, value):
+    def apbw(self, offset, value, busy=False):
         self.emit("apbw", "%x" % offset, "%x" % value)
-        self.block.apb_write(offset, value)
+        self.block.apb_write(offset, value, busy)
 
     def apbr(self, offset, expect=None, mask=0xFFFFFFFF):
         if expect is None:
@@ -341,8 +347,9 @@ class Generator:
             self.step_wait({})
 
     def check_hazards(self, indices):
-        """Reject a later job writing what an earlier job in flight reads. A four-step job runs
-        alone, so it is never in flight with another job, and neither are the jobs on its two sides."""
+        """Reject a later job writing what an earlier job in flight reads. A four-step job or a
+        pointwise job of several chunks runs alone, so it is never in flight with another job, and
+        neither are the jobs on its two sides."""
         block = self.block
         descs = [bm.Descriptor.unpack(block.mem.read_bytes(block.desc_addr(i), bm.DESC_BYTES)) for i in indices]
         for later in range(len(descs)):
@@ -351,7 +358,7 @@ class Generator:
                 b = descs[later]
                 if block.bad_descriptor(a) or block.bad_descriptor(b):
                     continue
-                if any(block.four_step(d) for d in descs[earlier : later + 1]):
+                if any(block.runs_alone(d) for d in descs[earlier : later + 1]):
                     continue
                 length_a = bm.SLOT_BYTES * a.n
                 length_b = bm.SLOT_BYTES * b.n
@@ -542,7 +549,7 @@ class Generator:
         elif op == "check":
             self.step_check(step)
         elif op == "apbw":
-            self.apbw(hexnum(step["offset"]), hexnum(step["value"]))
+            self.apbw(hexnum(step["offset"]), hexnum(step["value"]), step.get("busy", False))
         elif op == "apbr":
             expect = hexnum(step["expect"]) if "expect" in step else None
             self.apbr(hexnum(step["offset"]), expect, hexnum(step.get("mask", "ffffffff")))
@@ -575,6 +582,16 @@ class Generator:
             self.emit("cycles", step["label"])
         elif op == "show":
             self.emit("show", step["offset"], step["label"])
+        elif op == "stallcheck":
+            self.emit("stallcheck", step.get("min", 1))
+        elif op == "apberr":
+            kind = step["kind"]
+            value = hexnum(step.get("value", "0"))
+            self.emit("apberr", kind, "%x" % hexnum(step["offset"]), "%x" % value, step.get("expect", 1))
+            if kind == "w" and not step.get("expect", 1):
+                self.block.apb_write(hexnum(step["offset"]), value)
+        elif op == "rocheck":
+            self.emit("rocheck", "%x" % hexnum(step["offset"]), "%x" % hexnum(step.get("value", "ffffffff")))
         else:
             raise CaseError("unknown step %s" % op)
 

@@ -4,20 +4,23 @@
 Usage: long_case.py CASE.json OUTDIR   writes OUTDIR/NAME.script and NAME.script.params
 
 The testbench fills the source from a seed (the "fill" command) and compares the result of a
-round trip with the same seeded sequence ("checkfill"). Sampled outputs of the forward job are
-checked against direct evaluation of sum_i x[i] w^(ik), computed here in Python integers.
+round trip with the same seeded sequence ("checkfill"). Sampled outputs of the main job are
+checked against direct evaluation of the arithmetic table's sums, computed here in Python integers.
 
 A case is a JSON object:
 
   build        lanes, log_onchip, field_w, optional modulus (hex)
   config       memory behaviour [rd_latency, wr_latency, stall_pct, reorder, seed]
   seed         seed of the source vector
-  log_n        size of the forward job
+  log_n        size of the main job
+  job          the main job, {"type": "forward" | "inverse", "layout", "coset"} (default a
+               forward job with LAYOUT 1 and COSET 0)
   small_job    run an N=2 job first (default false)
-  inverse      run the inverse job in place and check the round trip (default false)
-  samples      number of sampled outputs (default 4, of which k = 0, 1 and N-1 come first)
-  perf         print the performance counters after the forward job (default false)
-  min_utilization  lane utilization of the forward job in percent, checked when given
+  round_trip   run the opposite job in place and check the round trip (default false, also
+               read from "inverse")
+  samples      number of sampled outputs (default 4, of which indices 0, 1 and N-1 come first)
+  perf         print the performance counters after the main job (default false)
+  min_utilization  lane utilization of the main job in percent, checked when given
   wait_cycles  time-out of every wait
 """
 
@@ -77,6 +80,20 @@ def evaluate(seed, n, fld, points):
     return totals
 
 
+def evaluate_reversed(values, fld, point):
+    """sum_k values[rev(k)] * point^k, the sum of an inverse job that reads X[k] at element rev(k)."""
+    p = fld.p
+    n = len(values)
+    bits = n.bit_length() - 1
+    table = bm.bit_reverse_table(bits)
+    total = 0
+    power = 1
+    for k in range(n):
+        total += values[table[k]] * power
+        power = power * point % p
+    return total % p
+
+
 def beat_hex(value):
     return "%0128x" % value
 
@@ -104,15 +121,17 @@ class LongCase:
         shift = 8 * (addr - base)
         self.emit("check", "%x" % base, beat_hex(value << shift), beat_hex(bm.SLOT_MASK << shift))
 
-    def descriptor(self, opcode, log_n, src, dst, layout):
+    def descriptor(self, opcode, log_n, src, dst, layout, coset=0):
         n = 1 << log_n
         w = self.fld.root_of_unity(n)
+        g = self.fld.nonresidue() if coset else 1
         if opcode == bm.OP_INVERSE:
             w = self.fld.inverse(w)
-        desc = bm.Descriptor(opcode=opcode, log_n=log_n, layout=layout, src=src, dst=dst,
-                             root=self.fld.to_mont(w))
+            g = self.fld.inverse(g)
+        desc = bm.Descriptor(opcode=opcode, log_n=log_n, layout=layout, coset=coset, src=src, dst=dst,
+                             root=self.fld.to_mont(w), coset_gen=self.fld.to_mont(g) if coset else 0)
         self.descriptors.append(desc)
-        return desc, w
+        return desc, w, g
 
     def run_job(self, label, desc):
         index = len(self.descriptors) - 1
@@ -158,15 +177,20 @@ class LongCase:
         if case.get("small_job"):
             small = [rng.randrange(fld.p) for _ in range(2)]
             self.mem.write_vector(SMALL_SRC, small)
-            desc, w = self.descriptor(bm.OP_FORWARD, 1, SMALL_SRC, SMALL_DST, 0)
+            desc, w, _ = self.descriptor(bm.OP_FORWARD, 1, SMALL_SRC, SMALL_DST, 0)
             self.run_job("small", desc)
             for index, value in enumerate(bm.forward(fld, small, w)):
                 self.slot_check(SMALL_DST + bm.SLOT_BYTES * index, value)
 
-        desc, w = self.descriptor(bm.OP_FORWARD, log_n, BIG_SRC, BIG_DST, 1)
+        main = case.get("job", {})
+        kind = main.get("type", "forward")
+        opcode = bm.OP_INVERSE if kind == "inverse" else bm.OP_FORWARD
+        layout = main.get("layout", 1)
+        coset = main.get("coset", 0)
+        desc, w, g = self.descriptor(opcode, log_n, BIG_SRC, BIG_DST, layout, coset)
         if case.get("perf"):
             self.emit("apbw", "%x" % bm.REG_PERF_CTRL, "1")
-        self.run_job("forward", desc)
+        self.run_job(kind, desc)
         if case.get("perf"):
             self.emit("show64", "%x" % bm.REG_PERF_CYCLES_LO, "perf_cycles")
             self.emit("show64", "%x" % bm.REG_PERF_LANE_OPS_LO, "perf_lane_ops")
@@ -180,14 +204,28 @@ class LongCase:
             k = rng.randrange(n)
             if k not in picks:
                 picks.append(k)
-        outputs = evaluate(seed, n, fld, [pow(w, k, fld.p) for k in picks])
-        self.emit("# sampled outputs, X[k] at element rev(k)")
-        for k, value in zip(picks, outputs):
-            self.slot_check(BIG_DST + bm.SLOT_BYTES * bm.bit_reverse(k, log_n), value)
+        p = fld.p
+        if opcode == bm.OP_FORWARD:
+            outputs = evaluate(seed, n, fld, [g * pow(w, k, p) % p for k in picks])
+            self.emit("# sampled outputs, X[k] at element %s" % ("rev(k)" if layout else "k"))
+            places = [bm.bit_reverse(k, log_n) if layout else k for k in picks]
+        else:
+            if layout:
+                values = seeded_elements(seed, 0, n, fld)
+                sums = [evaluate_reversed(values, fld, pow(w, i, p)) for i in picks]
+            else:
+                sums = evaluate(seed, n, fld, [pow(w, i, p) for i in picks])
+            n_inv = pow(n, -1, p)
+            outputs = [n_inv * pow(g, i, p) * total % p for i, total in zip(picks, sums)]
+            self.emit("# sampled outputs, x[i] at element i")
+            places = picks
+        for place, value in zip(places, outputs):
+            self.slot_check(BIG_DST + bm.SLOT_BYTES * place, value)
 
-        if case.get("inverse"):
-            desc, _ = self.descriptor(bm.OP_INVERSE, log_n, BIG_DST, BIG_DST, 1)
-            self.run_job("inverse", desc)
+        if case.get("round_trip", case.get("inverse")):
+            opposite = bm.OP_FORWARD if opcode == bm.OP_INVERSE else bm.OP_INVERSE
+            desc, _, _ = self.descriptor(opposite, log_n, BIG_DST, BIG_DST, layout, coset)
+            self.run_job("forward" if opposite == bm.OP_FORWARD else "inverse", desc)
             self.emit("checkfill", "%x" % BIG_DST, n, seed)
         self.emit("checkfill", "%x" % BIG_SRC, n, seed)
         self.emit("end")

@@ -154,18 +154,18 @@ buffers.add("in_place", 128, "random")
 buffers.add("copy_source", 128, "random")
 buffers.add("copy", 128)
 bad_jobs = [
-    job("forward", 6, "a", "d0", "BAD_DESC", layout=0),
-    job("inverse", 7, "b", "d1", "BAD_DESC", layout=0),
-    job("forward", 6, "a", "d2", "BAD_DESC", coset=1),
-    job("inverse", 6, "a", "d3", "BAD_DESC", coset=1, coset_gen="inverse"),
-    job("pointwise", 6, "a", "d4", "BAD_DESC", src2="a"),
+    job("forward", 6, "a", "d0", "BAD_DESC", layout=0, src_offset=64),
+    job("inverse", 7, "b", "d1", "BAD_DESC", layout=0, dst_offset=128),
+    job("forward", 6, "a", "d2", "BAD_DESC", coset=1, coset_gen="plus_p"),
+    job("inverse", 6, "a", "d3", "BAD_DESC", coset=1, coset_gen="high"),
+    job("pointwise", 6, "a", "d4", "BAD_DESC", src2="d4", src2_offset=64),
     job("forward", 6, "a", "d5", "BAD_DESC", src_offset=64),
     job("forward", 6, "a", "d6", "BAD_DESC", dst_offset=128),
     job("forward", 6, "big", "big", "BAD_DESC", dst_offset=1024),
     job("inverse", 6, "big", "big", "BAD_DESC", src_offset=1792),
     job("forward", 6, "big", "big", "BAD_DESC", src_offset=4096, dst_offset=6144 - 256),
     job("forward", 10, "big", "d7", "BAD_DESC", root="1"),
-    job("forward", 6, "a", "d8", "BAD_DESC", layout=0, root="half"),
+    job("forward", 6, "a", "d8", "BAD_DESC", layout=0, dst_offset=64, root="half"),
     job("forward", 7, "b", "d9", "BAD_DESC", src_offset=192, root="plus_p"),
 ]
 good_jobs = [
@@ -176,12 +176,17 @@ good_jobs = [
     job("forward", 7, "in_place", "in_place"),
     job("forward", 7, "copy_source", "copy"),
     job("inverse", 7, "copy", "copy"),
+    job("forward", 6, "a", "ok1", layout=0, dst_offset=256),
+    job("inverse", 6, "big", "ok2", coset=1, coset_gen="inverse", src_offset=256),
+    job("pointwise", 6, "big", "ok3", src_offset=64, src2="big", src2_offset=4096 + 64, dst_offset=64),
 ]
 write("fs_bad_desc", {
-    "description": "four-step descriptors broken by LAYOUT 0, COSET 1, a pointwise size, 64-byte alignment, partial "
-                   "source and destination overlap, LOG_N above MAX_LOG_N, and with a bad root as well (destinations "
-                   "untouched); then resident jobs that keep the 64-byte and overlap rules, an adjacent four-step job, "
-                   "and four-step jobs with equal source and destination starts, which run in place",
+    "description": "four-step descriptors broken by 64-byte alignment (also with LAYOUT 0), a coset generator not "
+                   "below p, a second source of a pointwise job above the scratchpad size partly over its destination, "
+                   "partial source and destination overlap, LOG_N above MAX_LOG_N, and with a bad root as well "
+                   "(destinations untouched); then resident jobs that keep the 64-byte and overlap rules, an adjacent "
+                   "four-step job, four-step jobs with equal source and destination starts, which run in place, and "
+                   "LAYOUT 0, coset and pointwise jobs above the scratchpad size that keep the rules",
     "build": spec, "seed": 221, "config": [40, 20, 20, 1, 221], "ring": RING, "wait_cycles": 400000,
     "buffers": buffers.table,
     "steps": [{"op": "jobs", "jobs": bad_jobs[:7]}, {"op": "jobs", "jobs": bad_jobs[7:]},

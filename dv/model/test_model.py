@@ -8,6 +8,7 @@ import pytest
 
 import bnt_model as bm
 import gen_case
+import long_case
 
 SMALL_WIDTHS = [16, 32, 64]
 CASE_DIR = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
@@ -199,7 +200,7 @@ def test_outcome_priority():
     [
         {"opcode": 3},
         {"log_n": 0},
-        {"log_n": 7},
+        {"log_n": 13},
         {"log_n": 31},
         {"src": 0x10020},
         {"dst": 0x20010},
@@ -325,17 +326,22 @@ def four_step_desc(block, **change):
 @pytest.mark.parametrize(
     "change",
     [
-        {"layout": 0},
-        {"opcode": bm.OP_INVERSE, "layout": 0},
-        {"coset": 1, "coset_gen": 1},
-        {"opcode": bm.OP_POINTWISE, "src2": 0x10000},
         {"log_n": 7},
         {"src": 0x10040},
         {"dst": 0x200C0},
         {"dst": 0x10200},
         {"dst": 0x10000, "src": 0x10100},
         {"dst": 0x10300},
-        {"layout": 0, "root": 1},
+        {"layout": 0, "dst": 0x20040},
+        {"opcode": bm.OP_INVERSE, "layout": 0, "src": 0x10080},
+        {"coset": 1, "coset_gen": 0x3001},
+        {"opcode": bm.OP_INVERSE, "coset": 1, "coset_gen": 1 << 16, "layout": 0},
+        {"opcode": bm.OP_POINTWISE, "src2": 0x20040},
+        {"opcode": bm.OP_POINTWISE, "src": 0x20200, "src2": 0x20000},
+        {"opcode": bm.OP_POINTWISE, "log_n": 6, "src2": 0x207C0},
+        {"opcode": bm.OP_POINTWISE, "src2": 0x10020},
+        {"layout": 0, "root": 1, "src": 0x10040},
+        {"coset": 1, "coset_gen": 0x3001, "root": 1},
     ],
 )
 def test_four_step_bad_descriptor(change):
@@ -354,6 +360,13 @@ def test_four_step_bad_descriptor(change):
         {"log_n": 6},
         {"log_n": 4, "layout": 0, "src": 0x10040, "dst": 0x10080},
         {"opcode": bm.OP_POINTWISE, "log_n": 4, "src2": 0x10040, "dst": 0x10000},
+        {"layout": 0},
+        {"opcode": bm.OP_INVERSE, "layout": 0, "dst": 0x10000},
+        {"coset": 1, "coset_gen": 1},
+        {"opcode": bm.OP_INVERSE, "coset": 1, "coset_gen": 0x3000, "layout": 0, "log_n": 6},
+        {"opcode": bm.OP_POINTWISE, "src": 0x10040, "src2": 0x10000, "dst": 0x20040},
+        {"opcode": bm.OP_POINTWISE, "src": 0x20000, "src2": 0x20000},
+        {"opcode": bm.OP_POINTWISE, "log_n": 6, "src2": 0x20000, "dst": 0x20000, "root": 1 << 200, "coset": 1, "coset_gen": 1 << 200},
     ],
 )
 def test_four_step_rule_boundaries(change):
@@ -443,6 +456,169 @@ def test_random_jobs_stay_resident():
     assert len(sizes) >= 8 and max(sizes) == 4
 
 
+
+# natural layout, coset and chunked pointwise jobs above the scratchpad size
+
+def galois_spectrum(x, g, p):
+    return [int(v) for v in galois.ntt([a * pow(g, i, p) % p for i, a in enumerate(x)], modulus=p)]
+
+
+def placed(values, layout):
+    if layout == 0:
+        return list(values)
+    bits = len(values).bit_length() - 1
+    out = [0] * len(values)
+    for k, value in enumerate(values):
+        out[bm.bit_reverse(k, bits)] = value
+    return out
+
+
+@pytest.mark.parametrize("coset", [0, 1])
+@pytest.mark.parametrize("layout", [0, 1])
+@pytest.mark.parametrize("log_onchip, width, log_n", [(4, 16, 5), (4, 16, 6), (5, 32, 7), (5, 32, 9), (6, 16, 10)])
+def test_four_step_layouts_match_galois(log_onchip, width, log_n, layout, coset):
+    block = bm.Block(2, log_onchip, width, bm.MODULI[width])
+    fld = block.fld
+    p = fld.p
+    n = 1 << log_n
+    rng = random.Random(log_n * 1000 + width * 10 + layout * 2 + coset)
+    x = [rng.randrange(p) for _ in range(n)]
+    x[0], x[1], x[n - 1] = 0, 1, p - 1
+    w = galois_root(p, n)
+    g = fld.nonresidue() if coset else 1
+    block.mem.write_vector(0x200000, x)
+
+    forward = bm.Descriptor(opcode=bm.OP_FORWARD, log_n=log_n, layout=layout, coset=coset, src=0x200000, dst=0x400000,
+                            root=fld.to_mont(w), coset_gen=fld.to_mont(g))
+    assert block.four_step(forward)
+    assert run_one(block, forward) == (bm.DONE, 0)
+    assert block.mem.read_vector(0x400000, n) == placed(galois_spectrum(x, g, p), layout)
+
+    inverse = bm.Descriptor(opcode=bm.OP_INVERSE, log_n=log_n, layout=layout, coset=coset, src=0x400000, dst=0x400000,
+                            root=fld.to_mont(fld.inverse(w)), coset_gen=fld.to_mont(fld.inverse(g)))
+    assert run_one(block, inverse) == (bm.DONE, 0)
+    assert block.mem.read_vector(0x400000, n) == x
+
+    spectrum = [rng.randrange(p) for _ in range(n)]
+    block.mem.write_vector(0x800000, placed(spectrum, layout))
+    assert run_one(block, bm.Descriptor(**dict(vars(inverse), src=0x800000, dst=0xA00000))) == (bm.DONE, 0)
+    g_inv = fld.inverse(g)
+    expected = [int(v) * pow(g_inv, i, p) % p for i, v in enumerate(galois.intt(spectrum, modulus=p))]
+    assert block.mem.read_vector(0xA00000, n) == expected
+
+
+@pytest.mark.parametrize("opcode, layout", [(bm.OP_FORWARD, 0), (bm.OP_INVERSE, 0), (bm.OP_INVERSE, 1)])
+@pytest.mark.parametrize("offenders, lowest", [([63], 63), ([32, 2], 2), ([7, 40, 1], 1)])
+def test_four_step_layout_non_canonical(opcode, layout, offenders, lowest):
+    block, _ = four_step_block()
+    fld = block.fld
+    for number, index in enumerate(offenders):
+        block.mem.write_vector(0x10000 + 32 * index, [fld.p + number if number % 2 else 1 << 16])
+    desc = four_step_desc(block, opcode=opcode, layout=layout, coset=1, coset_gen=fld.r_mod, log_n=6)
+    assert run_one(block, desc) == (bm.pack_status(bm.NON_CANONICAL, index=lowest), 0)
+    assert not block.mem.is_defined(0x20000, 32 * 64)
+
+
+def test_four_step_layout_bad_root():
+    block, x = four_step_block()
+    fld = block.fld
+    half = fld.to_mont(fld.root_of_unity(16))
+    desc = four_step_desc(block, opcode=bm.OP_INVERSE, layout=0, coset=1, coset_gen=fld.r_mod, root=half)
+    assert run_one(block, desc) == (bm.BAD_ROOT, 0)
+    assert block.mem.is_defined(0x20000, 32 * 64)
+    assert block.mem.read_vector(0x20000, 64) == [0xAB] * 64
+
+
+def test_bit_reversal_pass_is_counted():
+    """A destination read that the transform passes let through falls in the bit-reversal pass of LAYOUT 0."""
+    block, _ = four_step_block()
+    block.rules.append(bm.ErrRule(0x20000, 0x2003F, "r", 2, skip=1))
+    assert run_one(block, four_step_desc(block, layout=0)) == (bm.pack_status(bm.AXI_ERROR, 0, 2), 0x20000)
+    assert not block.mem.is_defined(0x20000, 32 * 32)
+
+    block, _ = four_step_block()
+    block.rules.append(bm.ErrRule(0x20000, 0x2003F, "r", 2, skip=1))
+    with pytest.raises(bm.ModelError):
+        run_one(block, four_step_desc(block, layout=1))
+    assert block.memory_passes(four_step_desc(block, layout=0, log_n=6)) == 4
+
+
+def test_chunked_pointwise():
+    block, x = four_step_block()
+    fld = block.fld
+    y = [(i * 11 + 3) % fld.p for i in range(64)]
+    block.mem.write_vector(0x30000, y)
+    desc = bm.Descriptor(opcode=bm.OP_POINTWISE, log_n=6, src=0x10000, src2=0x30000, dst=0x30000)
+    assert block.chunked(desc) and block.runs_alone(desc) and not block.four_step(desc)
+    assert run_one(block, desc) == (bm.DONE, 0)
+    assert block.mem.read_vector(0x30000, 64) == [fld.mont_mul(a, b) for a, b in zip(x, y)]
+
+    block, x = four_step_block()
+    block.mem.write_vector(0x30000, y)
+    block.mem.write_vector(0x30000 + 32 * 40, [fld.p])
+    block.mem.write_vector(0x10000 + 32 * 33, [1 << 16])
+    block.mem.write_vector(0x10000 + 32 * 50, [fld.p])
+    assert run_one(block, desc) == (bm.pack_status(bm.NON_CANONICAL, index=33), 0)
+    assert not block.mem.is_defined(0x30000, 32 * 64)
+
+    block, x = four_step_block()
+    block.mem.write_vector(0x10000 + 32 * 9, [fld.p])
+    single = bm.Descriptor(opcode=bm.OP_POINTWISE, log_n=4, src=0x10000, src2=0x10000, dst=0x20000)
+    assert not block.chunked(single)
+    assert run_one(block, single) == (bm.pack_status(bm.NON_CANONICAL, index=9), 0)
+    assert block.mem.read_vector(0x20000, 64) == [0xAB] * 64
+
+
+def chunked_case(first_log_n):
+    return {"build": {"lanes": 1, "log_onchip": 4, "field_w": 16}, "ring": {"base": "100000", "size": 8},
+            "buffers": {"a": {"addr": "200000", "n": 32, "fill": "random"}, "b": {"addr": "201000", "n": 32},
+                        "c": {"addr": "202000", "n": 16, "fill": "random"}},
+            "steps": [{"op": "jobs", "jobs": [{"type": "pointwise", "log_n": first_log_n, "src": "a", "src2": "a", "dst": "b"},
+                                              {"type": "forward", "log_n": 4, "src": "c", "dst": "a"}]}]}
+
+
+def test_chunked_pointwise_runs_alone():
+    generator = gen_case.Generator(chunked_case(5), "chunked_alone")
+    generator.generate()
+    assert [outcome.status for _, _, outcome in generator.block.job_log] == [bm.DONE, bm.DONE]
+    with pytest.raises(gen_case.CaseError):
+        gen_case.Generator(chunked_case(4), "chunk_together").generate()
+
+
+
+@pytest.mark.parametrize("kind, layout, coset", [("inverse", 1, 1), ("inverse", 0, 1), ("forward", 0, 1), ("forward", 1, 0)])
+def test_long_case_samples(kind, layout, coset):
+    case = {"build": {"lanes": 4, "log_onchip": 4, "field_w": 32}, "config": [150, 20, 20, 1, 3], "seed": 9,
+            "log_n": 6, "job": {"type": kind, "layout": layout, "coset": coset}, "samples": 8, "round_trip": True}
+    generator = long_case.LongCase(case, "long_small")
+    generator.generate()
+    lines = generator.script().split("\n")
+    fld = generator.fld
+    source = long_case.seeded_elements(9, 0, 64, fld)
+    desc = generator.descriptors[0]
+    w = fld.from_mont(desc.root)
+    g = fld.from_mont(desc.coset_gen) if coset else 1
+    if kind == "inverse":
+        expected = bm.inverse(fld, source, w, g, layout)
+    else:
+        expected = bm.forward(fld, source, w, g, layout)
+    start = lines.index([line for line in lines if line.startswith("# sampled outputs")][0])
+    checked = 0
+    for line in lines[start + 1 :]:
+        if not line.startswith("check "):
+            break
+        _, addr, beat, mask = line.split(" ")
+        addr = int(addr, 16)
+        element = (addr - long_case.BIG_DST) // bm.SLOT_BYTES
+        if int(mask, 16) >> 256:
+            element += 1
+        shift = 256 * (element % 2)
+        assert int(beat, 16) >> shift & bm.SLOT_MASK == expected[element]
+        checked += 1
+    assert checked == 8
+    assert sum(line.startswith("checkfill %x " % long_case.BIG_DST) for line in lines) == 1
+
+
 # scenario script syntax
 
 HEX = re.compile(r"^[0-9a-f]+$")
@@ -467,6 +643,9 @@ COMMANDS = {
     "statwait": ["dec", "dec"],
     "period": ["dec", "dec", "dec"],
     "cycles": ["label"],
+    "stallcheck": ["dec"],
+    "apberr": ["kind", "hex", "hex32", "bit"],
+    "rocheck": ["hex", "hex32"],
     "end": [],
 }
 
@@ -508,7 +687,8 @@ def parse_script(text):
         for kind, token in zip(kinds, tokens[1:]):
             assert token_ok(kind.rstrip("?"), token), "line %d: bad %s %s" % (number, kind, token)
         commands += 1
-        if tokens[0] in ("apbr", "poll", "irq", "check", "checkany", "statwait", "period", "waitacc"):
+        if tokens[0] in ("apbr", "poll", "irq", "check", "checkany", "statwait", "period", "waitacc", "stallcheck", "apberr",
+                         "rocheck"):
             checks += 1
         if tokens[0] == "end":
             ended = True

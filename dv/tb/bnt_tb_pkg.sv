@@ -29,6 +29,17 @@ package bnt_tb_pkg;
   localparam logic [AXI_STRB_W-1:0] STRB_ALL = '1;
   localparam logic [AXI_STRB_W-1:0] STRB_STATUS = 64'h0000_0000_0000_fff0;
 
+  // stall counters, in register order
+  localparam int STALL_CHANNELS = 5;
+  localparam int STALL_AR = 0;
+  localparam int STALL_R = 1;
+  localparam int STALL_AW = 2;
+  localparam int STALL_W = 3;
+  localparam int STALL_B = 4;
+  localparam logic [APB_ADDR_W-1:0] PERF_CTRL = 12'h074;
+  localparam logic [APB_ADDR_W-1:0] PERF_STALL_AR_LO = 12'h080;
+  localparam logic [APB_ADDR_W-1:0] PERF_STALL_STRIDE = 12'h008;
+
   typedef logic [AXI_ID_W-1:0] id_t;
   typedef logic [AXI_ADDR_W-1:0] addr_t;
   typedef logic [AXI_LEN_W-1:0] len_t;

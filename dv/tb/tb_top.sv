@@ -168,6 +168,18 @@ module tb_top #(
       .i_axi_rready(axi_rready)
   );
 
+  // axi stalls seen at the ports since the last clear
+  wire perf_clear = psel && penable && pwrite && pready &&
+      paddr[APB_ADDR_W-1:2] == PERF_CTRL[APB_ADDR_W-1:2] && pwdata[0];
+
+  bnt_stall_count u_stall (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_clear(perf_clear),
+      .i_valid({axi_bvalid, axi_wvalid, axi_awvalid, axi_rvalid, axi_arvalid}),
+      .i_ready({axi_bready, axi_wready, axi_awready, axi_rready, axi_arready})
+  );
+
   // scoreboard
   int unsigned passed = 0;
   int unsigned failed = 0;
@@ -348,6 +360,89 @@ module tb_top #(
     apb_read(offset + 12'h4, again);
     if (again != high) apb_read(offset, low);
     value = {again, low};
+  endtask
+
+  // Compare every stall counter with the testbench's count. The bus must be idle, so a count
+  // that moves during the reads fails the check instead of being compared at some skew.
+  task automatic check_stalls(longint unsigned min_stalls);
+    string names[STALL_CHANNELS] = '{"ar", "r", "aw", "w", "b"};
+    logic [63:0] expected[STALL_CHANNELS];
+    logic [63:0] seen[STALL_CHANNELS];
+    bit moved = 1'b0;
+
+    foreach (expected[channel]) expected[channel] = u_stall.count_r[channel];
+    foreach (seen[channel])
+      read_counter(PERF_STALL_AR_LO + PERF_STALL_STRIDE * APB_ADDR_W'(channel), seen[channel]);
+    foreach (expected[channel]) if (u_stall.count_r[channel] != expected[channel]) moved = 1'b1;
+    if (moved) begin
+      fail_check("stallcheck: stall counts moved while the counters were read, bus not idle");
+      return;
+    end
+
+    foreach (seen[channel]) begin
+      $display("show stall_%s testbench %0d block %0d", names[channel], expected[channel],
+               seen[channel]);
+      if (seen[channel] === expected[channel]) pass_check();
+      else
+        fail_check($sformatf(
+                   "stall %s expected %0d seen %0d (block minus testbench %0d)",
+                   names[channel],
+                   expected[channel],
+                   seen[channel],
+                   $signed(
+                       seen[channel] - expected[channel]
+                   )
+                   ));
+    end
+
+    // the memory stalls AR, AW and W, so a run too short to stall them tests nothing
+    foreach (expected[channel]) begin
+      if (min_stalls > 0 && (channel == STALL_AR || channel == STALL_AW || channel == STALL_W))
+      begin
+        if (expected[channel] >= min_stalls) pass_check();
+        else
+          fail_check($sformatf(
+                     "stallcheck: %0d %s stalls since the clear, at least %0d needed",
+                     expected[channel],
+                     names[channel],
+                     min_stalls
+                     ));
+      end
+    end
+  endtask
+
+  // an access expected to end with the given PSLVERR, reading zero when it does
+  task automatic check_slverr(logic write, logic [APB_ADDR_W-1:0] offset,
+                              logic [APB_DATA_W-1:0] data, logic expect_slverr);
+    logic [APB_DATA_W-1:0] value;
+    logic slverr;
+    if (write) u_apb.write(offset, data, slverr);
+    else u_apb.read(offset, value, slverr);
+    if (slverr !== expect_slverr)
+      fail_check($sformatf(
+                 "apberr %s %h expected PSLVERR %0d seen %b",
+                 write ? "w" : "r",
+                 offset,
+                 expect_slverr,
+                 slverr
+                 ));
+    else if (!write && slverr && value !== '0)
+      fail_check($sformatf("apberr r %h with PSLVERR read %h, expected 0", offset, value));
+    else pass_check();
+  endtask
+
+  // a write to a read-only register leaves the value read before it
+  task automatic check_read_only(logic [APB_ADDR_W-1:0] offset, logic [APB_DATA_W-1:0] data);
+    logic [APB_DATA_W-1:0] value_before;
+    logic [APB_DATA_W-1:0] value_after;
+    apb_read(offset, value_before);
+    apb_write(offset, data);
+    apb_read(offset, value_after);
+    if (value_after === value_before) pass_check();
+    else
+      fail_check($sformatf(
+                 "rocheck %h: read %h, wrote %h, read %h", offset, value_before, data, value_after
+                 ));
   endtask
 
   // Lane utilization of the last job, from its descriptor fetch request to the handshake of its
@@ -622,6 +717,27 @@ module tb_top #(
         ok = tokens.size() == 2 && parse_dec(tokens[1], number[0]) && number[0] <= 100;
         if (!ok) fail_check({"bad line: ", tokens_text(tokens)});
         else check_utilization(number[0]);
+      end
+
+      "stallcheck": begin
+        ok = tokens.size() == 2 && parse_dec(tokens[1], number[0]);
+        if (!ok) fail_check({"bad line: ", tokens_text(tokens)});
+        else check_stalls(number[0]);
+      end
+
+      "apberr": begin
+        ok = tokens.size() == 5 && (tokens[1] == "r" || tokens[1] == "w") &&
+            parse_hex(tokens[2], APB_ADDR_W, hex[0]) && parse_hex(tokens[3], APB_DATA_W, hex[1]) &&
+            parse_hex(tokens[4], 1, hex[2]);
+        if (!ok) fail_check({"bad line: ", tokens_text(tokens)});
+        else check_slverr(tokens[1] == "w", APB_ADDR_W'(hex[0]), APB_DATA_W'(hex[1]), hex[2][0]);
+      end
+
+      "rocheck": begin
+        ok = tokens.size() == 3 && parse_hex(tokens[1], APB_ADDR_W, hex[0]) &&
+            parse_hex(tokens[2], APB_DATA_W, hex[1]);
+        if (!ok) fail_check({"bad line: ", tokens_text(tokens)});
+        else check_read_only(APB_ADDR_W'(hex[0]), APB_DATA_W'(hex[1]));
       end
 
       "errclear": begin
