@@ -40,8 +40,9 @@ UNITS = {
     "seq": ("control", ["rtl/seq/*.sv"], "test-top", ("bnt_top", TOP_FILES)),
     "agen": ("control", ["rtl/agen/*.sv"], "test-agen", ("bnt_top", TOP_FILES)),
     "dma": ("control", ["rtl/dma/*.sv"], "test-dma", ("bnt_top", TOP_FILES)),
-    "fourstep": ("control", ["rtl/seq/bnt_seq_fourstep.sv"], "case:fs_o6_w16_l4",
-                 ("bnt_top", TOP_FILES)),
+    "fourstep": ("control", ["rtl/seq/bnt_seq_fourstep.sv", "rtl/seq/bnt_seq_fourstep_req.sv"],
+                 "case:fs_o6_w16_l4", ("bnt_top", TOP_FILES)),
+    "bitrev": ("control", ["rtl/seq/bnt_seq_bitrev.sv"], "test-reversal", ("bnt_top", TOP_FILES)),
     "stream": ("datapath", ["rtl/twiddle/bnt_twiddle_stream.sv"], "test-twiddle",
                ("bnt_top", TOP_FILES)),
 }
