@@ -104,7 +104,6 @@ module bnt_seq_fourstep
   logic        [           1:0] st_own_r;
   logic                         ld_done_buf_r;
   logic                         ld_half_r;
-  logic                         ld_half_ok_r;
   logic                         read_buf_r;
   logic                         cmp_buf_r;
   logic        [           2:0] ld_flight_r;
@@ -399,13 +398,14 @@ module bnt_seq_fourstep
         data_r[ld_batch_r[0]] <= 1'b0;
         res_r[ld_batch_r[0]] <= 1'b0;
       end
-      // a pointwise batch is loaded once both of its sources are in
+      // A pointwise batch is loaded once both of its sources are in. An error or a
+      // non-canonical element in the first source has stopped computes by then.
       if (ld_done_valid && pointwise_r && !ld_half_r) begin
         ld_half_r <= 1'b1;
       end else if (ld_done_valid) begin
         ld_half_r <= 1'b0;
         ld_own_r[ld_done_buf_r] <= 1'b0;
-        data_r[ld_done_buf_r] <= i_ld_done.status.code == ST_DONE && (!ld_half_r || ld_half_ok_r);
+        data_r[ld_done_buf_r] <= i_ld_done.status.code == ST_DONE;
         ld_done_buf_r <= !ld_done_buf_r;
       end
       ld_flight_r <= ld_flight_r + 3'(ld_fire) - 3'(ld_done_valid);
@@ -437,7 +437,6 @@ module bnt_seq_fourstep
 
   always_ff @(posedge i_clk) begin
     if (cmp_go) cmp_buf_r <= cmp_batch_r[0];
-    if (ld_done_valid && !ld_half_r) ld_half_ok_r <= i_ld_done.status.code == ST_DONE;
   end
 
   // twiddle requests and outcome
