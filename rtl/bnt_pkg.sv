@@ -197,6 +197,20 @@ package bnt_pkg;
     return {s.index, 1'b0, s.axi_resp, s.axi_write, s.code};
   endfunction
 
+  // A 64-bit add does not fit the cycle, so the upper half is formed for both carries.
+  localparam int unsigned ADDR_HALF_W = AXI_ADDR_W / 2;
+
+  function automatic logic [AXI_ADDR_W-1:0] addr_add(input logic [AXI_ADDR_W-1:0] a,
+                                                     input logic [AXI_ADDR_W-1:0] b);
+    logic [  ADDR_HALF_W:0] low;
+    logic [ADDR_HALF_W-1:0] high;
+    logic [ADDR_HALF_W-1:0] high_carry;
+    low = {1'b0, a[ADDR_HALF_W-1:0]} + {1'b0, b[ADDR_HALF_W-1:0]};
+    high = a[AXI_ADDR_W-1:ADDR_HALF_W] + b[AXI_ADDR_W-1:ADDR_HALF_W];
+    high_carry = a[AXI_ADDR_W-1:ADDR_HALF_W] + b[AXI_ADDR_W-1:ADDR_HALF_W] + 1'b1;
+    return {low[ADDR_HALF_W] ? high_carry : high, low[ADDR_HALF_W-1:0]};
+  endfunction
+
   // constant arithmetic, evaluated at elaboration only
 
   function automatic logic [255:0] field_mask(input int unsigned width);

@@ -444,7 +444,6 @@ module bnt_cmd_queue
   assign o_jobs = in_flight_r;
 
   // a full-width add does not fit the cycle, so the upper half is formed for both carries
-  localparam int unsigned ADDR_HALF_W = AXI_ADDR_W / 2;
 
   function automatic logic [END_W-1:0] range_end(input logic [AXI_ADDR_W-1:0] start,
                                                  input logic [END_W-1:0] length);

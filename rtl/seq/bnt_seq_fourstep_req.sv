@@ -48,7 +48,6 @@ module bnt_seq_fourstep_req
   localparam logic [255:0] MONT_ONE = r_mod_p(MODULUS, FIELD_W);
   localparam logic [AXI_ADDR_W-1:0] TILE_BYTES = AXI_ADDR_W'(SLOT_BYTES << TILE_LOG_W);
   localparam logic [INDEX_W-1:0] TILE_ELEMS = INDEX_W'(1 << TILE_LOG_W);
-  localparam int unsigned ADDR_HALF_W = AXI_ADDR_W / 2;
   localparam int unsigned LD = 0;
   localparam int unsigned ST = 1;
   localparam int unsigned LD2 = 2;
@@ -98,18 +97,6 @@ module bnt_seq_fourstep_req
   function automatic logic [LOG_N_W-1:0] pitch_of(input logic [LOG_N_W-1:0] log_n,
                                                   input logic [1:0] axis);
     return log_n - LOG_N_W'(COLUMN_LOG) * LOG_N_W'(axis);
-  endfunction
-
-  // A 64-bit add does not fit the cycle, so the upper half is formed for both carries.
-  function automatic logic [AXI_ADDR_W-1:0] addr_add(input logic [AXI_ADDR_W-1:0] a,
-                                                     input logic [AXI_ADDR_W-1:0] b);
-    logic [  ADDR_HALF_W:0] low;
-    logic [ADDR_HALF_W-1:0] high;
-    logic [ADDR_HALF_W-1:0] high_carry;
-    low = {1'b0, a[ADDR_HALF_W-1:0]} + {1'b0, b[ADDR_HALF_W-1:0]};
-    high = a[AXI_ADDR_W-1:ADDR_HALF_W] + b[AXI_ADDR_W-1:ADDR_HALF_W];
-    high_carry = a[AXI_ADDR_W-1:ADDR_HALF_W] + b[AXI_ADDR_W-1:ADDR_HALF_W] + 1'b1;
-    return {low[ADDR_HALF_W] ? high_carry : high, low[ADDR_HALF_W-1:0]};
   endfunction
 
   assign pass_axis = axis_of(i_forward, i_last_axis, i_pass);
