@@ -13,7 +13,10 @@ COVERAGE_CASES ?= sweep_w16_o6_l1 interrupt bad_root_w16 non_canonical_w16 \
   abort abort_moments reset_points disable_in_flight random_w32_o7_l4 \
   registers bad_desc axi_read_error enable_gate append_while_busy non_canonical bad_root \
   roundtrip_w256 random_w256_o6_l1 queue_fetch_error queue_status_error \
-  fs_o6_w16_l4 fs_non_canonical fs_ordering fse_column_error_w32 fse_abort_passes_w16
+  fs_o6_w16_l4 fs_non_canonical fs_ordering fse_column_error_w32 fse_abort_passes_w16 \
+  fs_bad_root fs_coset_o6_w16_l4 reg_stall_w16_o6_l4 pw_read_error_w16_o6_l4 \
+  fse_l0_non_canonical_o7 fse_l0_axi_error_o7 fse_l0_bad_root_o7 fse_coset_abort_o4 \
+  reg_map_w16_o4_l1
 
 COVERAGE_FLAGS := --coverage-line --coverage-user $(if $(filter 1,$(COVERAGE_TOGGLE)),--coverage-toggle)
 # Compile the model without optimization. The generated code of the 256-bit multiplier takes
