@@ -21,13 +21,19 @@ Units
      - widths, latencies, job and status types, constant functions for the
        Montgomery constants and the CSD digits
    * - ``bnt_csr``
-     - APB slave, registers, interrupt, performance counters
+     - APB slave, registers, interrupt, performance counters, AXI stall
+       counters
    * - ``bnt_cmd_queue``
      - descriptor fetch and validation, overlap masks, status write-back
        in ring order, ring tail
    * - ``bnt_seq``
      - per-job phases (table build, load, compute, store), buffer and
        twiddle buffer ownership, error priority, abort
+   * - ``bnt_seq_fourstep``
+     - passes and batches of four-step transforms and chunked pointwise
+       jobs, their errors and drains
+   * - ``bnt_seq_bitrev``
+     - bit-reversal pass of layout 0 jobs above 2^LOG_ONCHIP points
    * - ``bnt_dma_rd``
      - AXI read channels, tag table, canonical check, descriptor beats
    * - ``bnt_dma_wr``
@@ -250,8 +256,57 @@ the whole source is reported. An AXI error or an abort stops the issue of
 new transfers, lets the compute in progress finish, cancels the factor
 stream and waits for every outstanding transfer before the job ends.
 
-This build runs layout 1 without coset above 2^LOG_ONCHIP points and no
-multi-chunk pointwise jobs, which are bad descriptors. The bit-reversal
-pass of whole tiles that would give layout 0, the per-pass coset tables
-and the chunked pointwise job are not built (see the known issues in the
-README).
+Natural layout
+~~~~~~~~~~~~~~
+
+Layout 0 adds a bit-reversal pass, after the last pass of a forward job
+and before the first pass of an inverse job (``bnt_seq_bitrev``). Split
+an element index into h (the top T bits), m (the middle LOG_N - 2T bits)
+and l (the low T bits). The reversed index is rev(l), rev(m), rev(h), so
+the 2^(2T) elements that share m, which are 2^T whole tiles of 2^T
+elements at a pitch of N / 2^T, all go to the group rev(m), and the
+element in row h and column l of one group goes to row rev(l) and column
+rev(h) of the other. T is 3 (256-byte tiles) from LOG_ONCHIP 7 up, so
+that two groups fit one buffer, and 2 and 1 below.
+
+A group is loaded with the usual tile addressing (column j of row r at
+{j, r}) into a slot of a scratchpad buffer and stored with the
+transposed, reversed addressing {rev(r), rev(j)}, so the exchange costs no
+compute. A group and its partner rev(m) always travel in the same batch:
+the pass scans m upwards, skips every m above its own reverse, and fills
+a buffer with such units. A batch is stored only after every group of it
+has been loaded, so the pass works in place. The buffers alternate as in
+the other passes, and the store side replays the load side's scan.
+
+After a forward job the pass reads and writes the destination. Before an
+inverse job it reads the source through the non-canonical check and
+writes the destination, and the first transform pass then reads the
+destination. It starts only after the first pass's root check has
+passed, so a bad root still ends the job before any write.
+
+Coset transforms
+~~~~~~~~~~~~~~~~
+
+With i = i1 x N / 2^C + J, where i1 is the row and J the column of the
+first axis, the coset factor g^i is G^i1 x g^J with G = g^(N / 2^C). The
+factor g^J is constant down a column of the first axis, so, because the
+column transform is linear, it is folded into that pass's inter-pass
+factors: the factor stream starts column J at F x g^J instead of F. The
+factor G^i1 depends on the row alone. It is applied by a scale pass of
+its own from a table of 2^C entries that the twiddle unit builds beside
+the pass's stage tables, at entries 2^(LOG_ONCHIP - 1) and up of the
+stage buffer, so the table of every pass fits one buffer at every size
+up to 2^MAX_LOG_N. A forward job applies the table before the first
+axis's stages, and an inverse job after them, in its last pass. The
+other passes are unchanged.
+
+Chunked pointwise jobs
+~~~~~~~~~~~~~~~~~~~~~~
+
+A pointwise job above 2^LOG_ONCHIP elements runs alone in the four-step
+controller as one pass of chunks. Chunk c loads its part of the first
+source into scratchpad buffer c mod 2 and its part of the second source
+into twiddle buffer c mod 2, runs one scale pass with the twiddle buffer
+as factor table, and stores. Loads, computes and stores of neighbouring
+chunks overlap as in the other passes, and a non-canonical element in
+either source is handled as in the first pass of a transform.

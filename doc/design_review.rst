@@ -100,14 +100,15 @@ First review
      - missed target
      - The coset factor is folded into the inter-pass factor and a column
        table.
-     - open, four-step coset jobs are bad descriptors in this build
+     - ``make test-long-2p20-coset-perf`` (a 2^20-point inverse coset job,
+       98.7% lane utilization, in the README)
    * - R10
      - A lone 2^12-point job takes well over 7,000 cycles, because its data
        crosses the bus twice.
      - target reading
      - The target is read as the period of back-to-back jobs. The single-job
        latency is reported beside it.
-     - ``perf_l4_o12`` (13,224 cycles for a lone job, listed in the known
+     - ``perf_l4_o12`` (13,338 cycles for a lone job, listed in the known
        issues)
    * - R11
      - The full-width multiplier is far above the 40,000 cells that one
@@ -151,10 +152,12 @@ Second review
      - A transform above 2^12 points with layout 0 was rejected, although
        whole 256-byte tiles can give the bit-reversal permutation.
      - missing feature
-     - The specification accepts both layouts for every size. The plan adds
-       a bit-reversal pass that exchanges groups of whole tiles.
-     - open, four-step jobs with layout 0 are bad descriptors in this build
-       (``fs_bad_desc``)
+     - A bit-reversal pass exchanges square groups of whole tiles through
+       the scratchpad, after the last pass of a forward job and before the
+       first pass of an inverse job, with smaller groups below
+       ``LOG_ONCHIP`` 7.
+     - ``fs_l0_*``, ``fs_rt_*``, ``fs_sweep_*`` (every ``LOG_ONCHIP`` from 4
+       to 12), ``fse_l0_*``, ``make test-reversal``
    * - S2
      - Two jobs rejected for non-canonical input each kept a twiddle buffer,
        and a third job waited forever.
@@ -169,32 +172,35 @@ Second review
        buffer it needs at once.
      - ``coset_mix_w64_l4``, ``coset_mix_w16_l1`` (coset jobs claiming two
        buffers between plain jobs); the sequencer ownership proof
-       (``make formal``, ``seq.owners``); multi-chunk pointwise jobs are not
-       built
+       (``make formal``, ``seq.owners``); the exact sequence, a 2^14-point
+       pointwise job followed at once by a resident coset job, in
+       ``pw_s3_w256_o12_l4`` and ``pw_s3_w16_o6_l4``
    * - S4
      - The coset column table of a 2^21-point job did not fit beside the
        2^12-point stage tables.
      - wrong result
      - Tables are built per pass, and the pass that applies the column
        coset factors holds only its own stage tables and the coset table.
-     - open, four-step coset jobs are bad descriptors in this build
+     - ``make test-long-2p21-coset`` (a 2^21-point inverse coset job at
+       ``LOG_ONCHIP`` 12), ``fs_coset_*`` at two-pass and three-pass sizes
    * - S5
      - A large job whose destination started 1,024 bytes after its source
        read its own results and reported done.
      - wrong result
      - A job above 2^LOG_ONCHIP elements whose source partly overlaps its
        destination is a bad descriptor.
-     - ``fs_bad_desc`` (three partial overlaps are bad descriptors with
-       the destination untouched, and equal start addresses run in place)
+     - ``fs_bad_desc``, ``pw_overlap_w32_o5_l2`` (partial overlaps of
+       the source or second source of four-step and multi-chunk pointwise
+       jobs are bad descriptors with the destination untouched, and equal
+       start addresses run in place)
    * - S6
      - Two N=2 jobs to one destination: the later job's write could land
        first.
      - wrong result
      - A job whose destination overlaps an earlier job's destination writes
-       nothing until that job's writes are acknowledged. The write DMA also
-       takes one store at a time and ends it only when every response is
-       in, which orders such writes by itself. A probe that removed the
-       sequencer's check therefore passed every case.
+       nothing until that job's writes are acknowledged. The write DMA
+       takes a new store before the responses of the previous one are in,
+       so this check is the only guard.
      - ``mixed_stream``, ``same_dst_order``. Writes of one pass and reads
        of the next meet on the destination of a four-step job, and a pass
        starts only when every write of the previous pass has its response

@@ -116,10 +116,67 @@ Section names refer to the interface specification.
      - Parameters, Transform sizes and layouts
      - ``fs_o7_w16_l4``, ``fs_o9_w64_l2``, ``fs_o10_w32_l1``,
        ``fs_o10_w32_l4_3p``, ``fs_o11_w16_l2``, ``fs_o11_w64_l4``
-   * - Four-step bad descriptors (layout 0, coset, large pointwise,
-       alignment, partial overlap) and equal start addresses in place
+   * - Four-step bad descriptors (alignment, coset generator, partial
+       overlap of either source) and equal start addresses in place
      - Job outcomes
-     - ``fs_bad_desc``
+     - ``fs_bad_desc``, ``pw_overlap_w32_o5_l2``,
+       ``fse_coset_bad_desc_w16``, ``fse_coset_bad_desc_w256``
+   * - Four-step transforms in layout 0, forward and inverse, in place and
+       out of place, at two-pass and three-pass sizes and ``MAX_LOG_N``,
+       with galois as an independent check of the model
+     - Transform sizes and layouts
+     - ``fs_l0_o4_w16_l1``, ``fs_l0_o5_w32_l4``, ``fs_l0_o6_w16_l2``,
+       ``fs_l0_o7_w32_l1``, ``fs_l0_o8_w32_l4``, ``fs_l0_full_2p13``,
+       ``make test-model``
+   * - Four-step coset transforms in both layouts, forward and inverse,
+       at two-pass and three-pass sizes
+     - Arithmetic, Transform sizes and layouts
+     - ``fs_coset_o4_w16_l2``, ``fs_coset_o5_w32_l1``,
+       ``fs_coset_o6_w16_l4``, ``fs_coset_o7_w16_l2``,
+       ``fs_coset_o8_w32_l1``, ``fs_coset_full_2p13``, ``make
+       test-long-2p21-coset``
+   * - Round trips of layout 0 with and without coset and of coset in
+       layout 1, with other roots and generators
+     - Arithmetic
+     - ``fs_rt_o4_w32_l4``, ``fs_rt_o6_w16_l1``, ``fs_rt_o7_w32_l2``
+   * - Layout 0, coset and chunked pointwise jobs at every ``LOG_ONCHIP``
+       from 4 to 12, lanes 1, 2 and 4, field widths 16, 32, 64 and 256,
+       and at ``MAX_LOG_N`` of a build whose two-adicity is below 3 x
+       ``LOG_ONCHIP`` - 6
+     - Parameters, Transform sizes and layouts
+     - ``fs_sweep_o4_w16_l1`` to ``fs_sweep_o12_w256_l4`` (nine cases)
+   * - Chunked pointwise jobs of 2 to 8 chunks, in place on either source
+       and out of place, operands 0, 1 and p-1
+     - Arithmetic, Transform sizes and layouts
+     - ``pw_chunks_w16_o4_l1``, ``pw_chunks_w32_o6_l4``,
+       ``pw_chunks_w256_o6_l1``, ``pw_chain_w16_o6_l2``
+   * - A 2^14-point pointwise job followed at once by a resident coset job
+       and more resident jobs
+     - Ordering between jobs
+     - ``pw_s3_w256_o12_l4``, ``pw_s3_w16_o6_l4``
+   * - Non-canonical elements and read errors in either source of a
+       chunked pointwise job
+     - Job outcomes
+     - ``pw_noncanon_w32_o6_l2``, ``pw_read_error_w16_o6_l4``,
+       ``fse_pw_axi_error_o6``
+   * - Non-canonical input, read and write errors, bad roots, abort and
+       reset during the bit-reversal pass and the coset pass
+     - Job outcomes, Abort and queue errors, Reset
+     - ``fse_l0_non_canonical_o4``, ``fse_l0_non_canonical_o7``,
+       ``fse_l0_axi_error_o5``, ``fse_l0_axi_error_o7``,
+       ``fse_l0_bad_root_o7``, ``fse_coset_bad_root_o5``,
+       ``fse_l0_abort_o5``, ``fse_coset_abort_o4``, ``fse_l0_reset_o5``
+   * - Every register and field written and read, reserved bits,
+       unmapped offsets, read-only registers under writes, ``CAPS`` and
+       ``FIELD`` of four builds
+     - Registers, APB slave
+     - ``reg_map_w16_o4_l1``, ``reg_caps_w16_o8_l2``,
+       ``reg_caps_w32_o6_l2``, ``reg_caps_w64_o9_l4``,
+       ``reg_caps_w256_o12_l4``
+   * - AXI stall counters against the testbench's own count at the ports,
+       with clears during traffic
+     - Registers
+     - ``reg_stall_w16_o6_l4``, ``reg_caps_*``
    * - A four-step job between resident jobs that produce its source and
        read its destination
      - Ordering between jobs, Transform sizes and layouts
@@ -422,9 +479,9 @@ Uncovered code
 Gaps
 ----
 
-- Four-step transforms with layout 0 or coset, and pointwise jobs above
-  2^LOG_ONCHIP elements, are tested only as bad descriptors, because this
-  build does not run them.
+- The block never holds ``o_axi_rready`` or ``o_axi_bready`` low, so the
+  R and B stall counters are compared only at zero in the top-level
+  cases.
 - ``LOG_ONCHIP`` 11 has no three-pass case, because its first three-pass
   size (2^20 points) takes about eight minutes to simulate.
 - No case has a descriptor fetch with different responses on its two

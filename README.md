@@ -44,8 +44,12 @@ at 320 MHz.
   2^MAX_LOG_N (2^24 in the full build), as four-step transforms in two or
   three passes through memory. Column passes move 256-byte tiles at the row
   pitch, and the inter-pass twiddles are generated one batch ahead on the
-  twiddle unit's own multiplier. This build runs them in bit-reversed layout
-  without coset.
+  twiddle unit's own multiplier. Natural layout adds a bit-reversal pass
+  that exchanges square groups of whole tiles through the scratchpad, and
+  coset factors are split between the inter-pass factors and a table of one
+  column's length.
+- Pointwise jobs above 2^LOG_ONCHIP elements in chunks, with the second
+  operand of each chunk loaded into a twiddle buffer.
 - Descriptor ring with up to three jobs in flight, so one job loads while
   another computes and a third is stored. Jobs complete in ring order, and
   jobs that read or write an earlier job's destination wait for its writes.
@@ -59,7 +63,8 @@ at 320 MHz.
   every stage, every DMA beat, bit-reversed loads and column tiles.
 - AXI4 master with 32 read IDs, out-of-order and interleaved read data,
   4 KiB burst splitting, strided tiles and per-job error reporting.
-- Performance counters for busy cycles, lane slots and scale slots.
+- Performance counters for busy cycles, lane slots and scale slots, and
+  stall counters for each AXI channel.
 - Parameters: `LANES` (1, 2, 4), `LOG_ONCHIP` (4 to 12), `FIELD_W` and
   `MODULUS` (tested at 16, 32, 64 and 256 bits), each on the resident and
   the four-step path.
@@ -97,7 +102,7 @@ each target, with their versions, are listed in
 | `mutants` | deliberate test bugs from `mutants/table.csv`, each in a copy of the tree |
 | `synth`, `synth-mul`, `synth-lane` | synthesis and timing at the ASAP7 slow corner, 320 MHz |
 
-Three long runs of the full build are kept out of `make check`, because
+Five long runs are kept out of `make check`, because
 they take from minutes to hours in the simulator. Their sources are filled
 from a seed in the testbench, so no script holds the vectors.
 
@@ -106,6 +111,8 @@ from a seed in the testbench, so no script holds the vectors.
 | `test-long-2p24` | at 256 bits, an N=2 job, a 2^24-point forward job and the inverse job in place, with sampled outputs compared with direct evaluation of the transform and the round trip compared with the input regenerated from its seed |
 | `test-long-2p24-w64` | the same N=2 and 2^24-point forward jobs at a field width of 64 bits, with sampled outputs compared with direct evaluation |
 | `test-long-2p20-w256` | the 2^20-point forward job of the lane utilization target at 256 bits, a read latency of 150 cycles and 20% ready stalls, which prints `PERF_CYCLES`, `PERF_LANE_OPS` and `PERF_SCALE_OPS` and checks the utilization against the target |
+| `test-long-2p21-coset` | at 32 bits, a 2^21-point inverse coset job and a forward coset round trip in place, with sampled outputs compared with direct evaluation and the round trip compared with its input |
+| `test-long-2p20-coset-perf` | at 32 bits, a 2^20-point inverse coset job alone with a read latency of 150 cycles and 20% ready stalls, which prints the performance counters |
 
 ## Measured results
 
@@ -118,15 +125,17 @@ butterflies only, (`PERF_LANE_OPS` - `PERF_SCALE_OPS`) over 4 x
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| period of back-to-back 2^12-point forward jobs, 4 lanes | 6,186 cycles | at most 7,000 | `make test`, case `perf_l4_o12` |
-| one 2^12-point forward job alone, doorbell to status write, 4 lanes | 13,358 cycles | none (see known issues) | `make test`, case `perf_l4_o12` |
+| period of back-to-back 2^12-point forward jobs, 4 lanes | 6,190 cycles | at most 7,000 | `make test`, case `perf_l4_o12` |
+| one 2^12-point forward job alone, doorbell to status write, 4 lanes | 13,338 cycles | none (see known issues) | `make test`, case `perf_l4_o12` |
 | compute span of one 2^12-point forward job, compute request to last write-back, 4 lanes | 6,198 cycles | none | `make test-agen` (`test-agen-perf`, job 24) |
 | period of back-to-back 2^12-point forward jobs, 2 lanes | 12,325 cycles | none | `make test`, case `perf_l2_o12` |
-| 2^20-point forward four-step job alone, 4 lanes, `LOG_ONCHIP` 12, `FIELD_W` 32 | 2,923,593 cycles, lane utilization 98.6%, butterflies only 89.7% | at least 85% | `make test`, case `fs_perf_2p20` |
+| 2^20-point forward four-step job alone, 4 lanes, `LOG_ONCHIP` 12, `FIELD_W` 32 | 2,923,474 cycles, lane utilization 98.6%, butterflies only 89.7% | at least 85% | `make test`, case `fs_perf_2p20` |
 | the same job at `FIELD_W` 256 | 2,923,571 cycles, lane utilization 98.6%, butterflies only 89.7% | at least 85% | `make test-long-2p20-w256` |
+| 2^20-point inverse coset four-step job alone, 4 lanes, `LOG_ONCHIP` 12, `FIELD_W` 32 | 3,187,544 cycles, lane utilization 98.7%, butterflies only 82.2% | none | `make test-long-2p20-coset-perf` |
+| bit-reversal pass, `LOG_ONCHIP` 12, 2^14 elements, write responses after 150 cycles | 5,032 cycles per 2^12 elements (5,517 with 20% ready stalls) | none | `make test-reversal` (`test-reversal-rate`) |
 | 2^24-point forward four-step job after an N=2 job, 4 lanes, `LOG_ONCHIP` 12, `FIELD_W` 64 | 63,839,265 cycles from the `RING_HEAD` write to the status, DONE, six sampled outputs equal to direct evaluation | none | `make test-long-2p24-w64` |
 | twiddle stage tables of a 2^12-point job | 4,352 cycles | fits under the compute of the previous job | `make test-twiddle` |
-| factor table of one column batch, `LOG_ONCHIP` 12 | 4,269 cycles | under the 4,608 cycles of the batch's stages at 4 lanes | `make test-twiddle` |
+| factor table of one column batch, `LOG_ONCHIP` 12, with or without coset | 4,269 cycles | under the 4,608 cycles of the batch's stages at 4 lanes | `make test-twiddle` |
 | multiplier latency | 34 cycles | at most 36 | `make test-mul` |
 | multiplier, 256 bits, slow corner, 3,125 ps | worst setup slack +140.4 ps, 212,574 cells, 33,236 um^2 | no negative slack | `make synth-mul` |
 | lane, 256 bits, slow corner, 3,125 ps | worst setup slack -1.5 ps, 278,693 cells, 43,693 um^2 | no negative slack | `make synth-lane` |
@@ -148,14 +157,9 @@ slack. The proofs and their depths are listed in
 
 ## Known issues
 
-- Four-step transforms run in bit-reversed layout without coset only.
-  Layout 0 and coset jobs above 2^LOG_ONCHIP points, and pointwise jobs
-  above 2^LOG_ONCHIP elements, end as bad descriptors. The bit-reversal
-  pass of whole tiles, the per-pass coset tables and the chunked pointwise
-  job are not built.
-- A lone 2^12-point forward job takes 13,358 cycles from doorbell to status
+- A lone 2^12-point forward job takes 13,338 cycles from doorbell to status
   write, so it does not complete within 7,000 cycles. The target is met as
-  the period of back-to-back jobs (6,186 cycles). A lone job must cross the
+  the period of back-to-back jobs (6,190 cycles). A lone job must cross the
   bus twice and build its tables first.
 - The full design misses 320 MHz at the slow corner in synthesis by
   112.5 ps (ideal clocks), after two rounds of re-pipelining. The first
@@ -196,10 +200,17 @@ slack. The proofs and their depths are listed in
 - The read DMA never holds `o_axi_rready` low, so the cover point for a
   read data stall can never be hit. It is listed in
   `dv/coverage/known_misses.txt`.
-- The write DMA takes one store at a time and ends it only when every write
-  response is in. That alone keeps the writes of two jobs to one
-  destination in order, so no case can show that the sequencer's own check
-  of that rule works.
+- No case can show that the sequencer's check that keeps the writes of two
+  jobs to one destination in order works. A copy of the design without the
+  check passed `same_dst_order`, `mixed_stream` and `write_error_chain`,
+  because the testbench memory applies writes in the order of their data
+  beats, which the write DMA issues in job order.
+- The write DMA keeps at most three stores open, because the four-step
+  controller counts stores in flight in two bits. A fourth open store would
+  shorten the bit-reversal pass by about 9% at 150-cycle write responses.
+- A 2^24-point job in layout 0 or with coset has not been simulated. The
+  largest layout 0 job simulated has 2^16 points (`fs_sweep_o9_w32_l4`),
+  and the largest coset job 2^21 points (`make test-long-2p21-coset`).
 - `rtl/seq/bnt_seq.sv` holds about 700 lines of logic, above the 600 that
   a file should keep to.
 - The twiddle unit keeps a root-squaring branch for tables of more than
