@@ -357,7 +357,7 @@ Results
 ~~~~~~~
 
 The figures below were measured by ``make coverage`` with the case list
-in ``dv/coverage/coverage.mk``: 30 cases over eleven builds, all passing,
+in ``dv/coverage/coverage.mk``: 39 cases over 13 builds, all passing,
 as part of a ``make check`` run in a clean clone. Files with no points are
 omitted.
 
@@ -368,13 +368,13 @@ omitted.
      - Lines
      - Branches
    * - ``agen/bnt_agen.sv``
-     - 219/219
-     - 77/77
+     - 234/234
+     - 80/80
    * - ``bnt_pkg.sv``
-     - 27/27
+     - 35/35
      - 4/4
    * - ``cmdq/bnt_cmd_queue.sv``
-     - 180/182
+     - 179/181
      - 91/93
    * - ``common/bnt_fifo.sv``
      - 11/11
@@ -383,17 +383,17 @@ omitted.
      - 4/4
      - 4/4
    * - ``csr/bnt_csr.sv``
-     - 104/106
-     - 56/58
+     - 121/121
+     - 70/70
    * - ``csr/bnt_perf_counter.sv``
      - 9/9
      - 2/2
    * - ``dma/bnt_dma_rd.sv``
-     - 202/204
+     - 217/219
      - 70/71
    * - ``dma/bnt_dma_wr.sv``
-     - 140/140
-     - 53/53
+     - 204/204
+     - 78/78
    * - ``lane/*``
      - 57/57
      - 16/16
@@ -401,26 +401,32 @@ omitted.
      - 23/23
      - 4/4
    * - ``seq/bnt_seq.sv``
-     - 299/299
+     - 308/308
      - 161/161
+   * - ``seq/bnt_seq_bitrev.sv``
+     - 138/139
+     - 71/72
    * - ``seq/bnt_seq_fourstep.sv``
-     - 260/265
-     - 124/128
+     - 219/222
+     - 128/131
+   * - ``seq/bnt_seq_fourstep_req.sv``
+     - 100/101
+     - 42/43
    * - ``spad/bnt_spad.sv``
      - 54/54
      - 8/8
    * - ``twiddle/bnt_twiddle.sv``
-     - 246/254
-     - 107/112
+     - 250/258
+     - 109/114
    * - ``twiddle/bnt_twiddle_ram.sv``
      - 49/49
      - 8/8
    * - ``twiddle/bnt_twiddle_stream.sv``
-     - 171/174
-     - 68/70
+     - 205/208
+     - 93/95
    * - total
-     - 2055/2077 (98.9%)
-     - 865/881 (98.2%)
+     - 2417/2437 (99.2%)
+     - 1051/1066 (98.6%)
 
 Every cover point bin was hit except the known miss ``stall rready``.
 Toggle coverage was measured once, on one build (``LANES=1``,
@@ -438,41 +444,42 @@ Uncovered code
    * - Lines
      - Code
      - Reason
-   * - ``bnt_cmd_queue.sv`` 199
+   * - ``bnt_cmd_queue.sv`` 198
      - default arm of the descriptor hold state
      - every state has its own arm
-   * - ``bnt_cmd_queue.sv`` 435
+   * - ``bnt_cmd_queue.sv`` 431
      - ``QERR_INFO.RESP`` taken from an earlier beat
      - needs a descriptor fetch whose first beat has an error response and
        whose last beat is OKAY, which the testbench memory cannot produce
        because it gives one response to a whole burst
-   * - ``bnt_csr.sv`` 162 to 163
-     - reads of ``PERF_SCALE_OPS``
-     - read by ``fs_perf_2p20`` and the long runs, which are not in the
-       coverage list
-   * - ``bnt_dma_rd.sv`` 211 to 212
+   * - ``bnt_dma_rd.sv`` 231 to 232
      - the read address generator stopped before the end of a load
      - no case ends a load while its read addresses are still being
        issued, for example an abort during the load of a 2^LOG_ONCHIP-point
        job with frequent ``i_axi_arready`` stalls
-   * - ``bnt_seq_fourstep.sv`` 260 to 261, 484
-     - a bad root of a four-step job
-     - ``fs_bad_root`` covers it but is not in the coverage list
-   * - ``bnt_seq_fourstep.sv`` 180, 322
-     - a constant branch of the axis length function, and the default arm
-       of the job state
+   * - ``bnt_seq_bitrev.sv`` 164, ``bnt_seq_fourstep.sv`` 336
+     - default arms of the pass and job states
      - every state has its own arm
-   * - ``bnt_twiddle.sv`` 229 to 231, 397, 403
+   * - ``bnt_seq_fourstep.sv`` 285, 317
+     - the stream cancel when a job ends in its root check or in its
+       bit-reversal pass
+     - the twiddle unit has no stream running in these states in any case
+       of the coverage list, so the job goes straight to its report
+   * - ``bnt_seq_fourstep_req.sv`` 93
+     - the column branch of the axis length function
+     - counted as never taken, although column passes, which take it, run
+       in the coverage list; the cause was not investigated
+   * - ``bnt_twiddle.sv`` 236 to 238, 405, 413
      - root squaring for a table request above 2^LOG_ONCHIP entries, and a
        cancel in two build states
      - the sequencer never requests a table above 2^LOG_ONCHIP entries,
        because four-step passes square their root down with
        ``pre_squares``, so the first is unreachable in the block; the
        cancels are covered by ``make test-twiddle`` only
-   * - ``bnt_twiddle.sv`` 389 to 390, 495
+   * - ``bnt_twiddle.sv`` 397 to 398, 505
      - default arms of the build state and of the operand select
      - every state and operand code has its own arm
-   * - ``bnt_twiddle_stream.sv`` 276 to 277, 360
+   * - ``bnt_twiddle_stream.sv`` 321 to 322, 411
      - default arms of the stream state and of the operand select
      - every state and operand code has its own arm
 
@@ -483,7 +490,15 @@ Gaps
   R and B stall counters are compared only at zero in the top-level
   cases.
 - ``LOG_ONCHIP`` 11 has no three-pass case, because its first three-pass
-  size (2^20 points) takes about eight minutes to simulate.
+  size (2^20 points) takes about eight minutes to simulate. Layout 0,
+  coset and chunked pointwise jobs have no three-pass case at
+  ``LOG_ONCHIP`` 10 to 12.
+- The error cases aim a bus error at one pass by counting the beats that
+  come before it, which assumes that every pass moves every element once.
+- No case checks that the sequencer keeps the writes of two jobs to one
+  destination in order. A copy of the design without that check passed
+  ``same_dst_order``, ``mixed_stream`` and ``write_error_chain``, because
+  the testbench memory applies writes in the order of their data beats.
 - No case has a descriptor fetch with different responses on its two
   beats.
 - The block never stalls read data, so ``o_axi_rready`` low is not tested.

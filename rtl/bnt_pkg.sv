@@ -134,7 +134,8 @@ package bnt_pkg;
     logic [LOG_N_W-1:0]  stream_log_batches;
     // four-step coset: the factor table goes to the stage buffer from entry 2^(LOG_ONCHIP-1)
     // with factor_step squared factor_squares times, and the stream multiplies the start of
-    // column J by factor_step^J
+    // column J by factor_step^J. factor_start goes to the stream when there is one, so the
+    // table then starts at one.
     logic                factor_in_stage;
     logic [LOG_N_W-1:0]  factor_squares;
     logic                stream_coset;

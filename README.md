@@ -85,8 +85,8 @@ make check
 This is the command that CI runs (`.ci/run`, which also installs the
 Python packages it needs). It runs `lint`, `elab`, `test`, `formal` and
 `formal-sim` side by side, then `coverage`, then `mutants`. It took
-16 minutes on an 8-core machine in a clean clone, while a long
-simulation ran beside it. The tools behind
+19 minutes on an 8-core machine in a clean clone with an empty `HOME`,
+while a long simulation ran beside it. The tools behind
 each target, with their versions, are listed in
 [tools/README.rst](tools/README.rst).
 
@@ -131,6 +131,7 @@ butterflies only, (`PERF_LANE_OPS` - `PERF_SCALE_OPS`) over 4 x
 | period of back-to-back 2^12-point forward jobs, 2 lanes | 12,325 cycles | none | `make test`, case `perf_l2_o12` |
 | 2^20-point forward four-step job alone, 4 lanes, `LOG_ONCHIP` 12, `FIELD_W` 32 | 2,923,474 cycles, lane utilization 98.6%, butterflies only 89.7% | at least 85% | `make test`, case `fs_perf_2p20` |
 | the same job at `FIELD_W` 256 | 2,923,571 cycles, lane utilization 98.6%, butterflies only 89.7% | at least 85% | `make test-long-2p20-w256` |
+| 2^21-point inverse coset job, then a forward coset round trip in place, 4 lanes, `LOG_ONCHIP` 12, `FIELD_W` 32 | 6,625,829 and 6,622,440 cycles, DONE, sampled outputs equal to direct evaluation, the round trip returns the input | none | `make test-long-2p21-coset` |
 | 2^20-point inverse coset four-step job alone, 4 lanes, `LOG_ONCHIP` 12, `FIELD_W` 32 | 3,187,544 cycles, lane utilization 98.7%, butterflies only 82.2% | none | `make test-long-2p20-coset-perf` |
 | bit-reversal pass, `LOG_ONCHIP` 12, 2^14 elements, write responses after 150 cycles | 5,032 cycles per 2^12 elements (5,517 with 20% ready stalls) | none | `make test-reversal` (`test-reversal-rate`) |
 | 2^24-point forward four-step job after an N=2 job, 4 lanes, `LOG_ONCHIP` 12, `FIELD_W` 64 | 63,839,265 cycles from the `RING_HEAD` write to the status, DONE, six sampled outputs equal to direct evaluation | none | `make test-long-2p24-w64` |
@@ -139,19 +140,17 @@ butterflies only, (`PERF_LANE_OPS` - `PERF_SCALE_OPS`) over 4 x
 | multiplier latency | 34 cycles | at most 36 | `make test-mul` |
 | multiplier, 256 bits, slow corner, 3,125 ps | worst setup slack +140.4 ps, 212,574 cells, 33,236 um^2 | no negative slack | `make synth-mul` |
 | lane, 256 bits, slow corner, 3,125 ps | worst setup slack -1.5 ps, 278,693 cells, 43,693 um^2 | no negative slack | `make synth-lane` |
-| full design, 4 lanes, 2^12 scratchpad, slow corner, 3,125 ps | worst setup slack -112.5 ps, total negative slack -278.8 ps, 1,473,278 cells, 371,067 um^2 | no negative slack | `make synth` |
-| line and branch coverage of `rtl/` | 98.9% lines, 98.2% branches | at least 90% | `make coverage` |
-| top-level cases | 79 passed, 0 failed | all pass | `make test` |
-| deliberate test bugs (33 rows of `mutants/table.csv`) | 31 killed, 2 survived and waived with their reasons in `mutants/waivers.csv` | every row killed, at most two waived | `make mutants` |
+| full design, 4 lanes, 2^12 scratchpad, slow corner, 3,125 ps | worst setup slack +42.9 ps, total negative slack 0, 1,507,745 cells, 375,441 um^2 | no negative slack | `make synth` |
+| line and branch coverage of `rtl/` | 99.2% lines, 98.6% branches | at least 90% | `make coverage` |
+| top-level cases | 130 passed, 0 failed | all pass | `make test` |
+| deliberate test bugs (44 rows of `mutants/table.csv`) | 42 killed, 2 survived and waived with their reasons in `mutants/waivers.csv` | every row killed, at most two waived | `make mutants` |
 | proofs | 7 passed (2 unbounded, 5 bounded at depths 8 to 28), 1 not decided (`mul.full`) | every proof passes | `make formal` |
 
 Synthesis slacks are by ideal clocks, before any repair, as the synthesis
-script reports them. Every failing endpoint of the full design
-lies in a 64-bit stage of a multiplier's carry-propagate add (the low
-product and the lower product half of the lanes' and the twiddle unit's
-multipliers). The synthesis tool's own estimate of the layout meets the
-clock with 59 ps to spare, but the target is judged by the ideal-clock
-slack. The proofs and their depths are listed in
+script reports them. The worst path of the full design runs from the APB
+address to the read data, with the ports' input and output delays of the
+constraints. The synthesis tool's own estimate of the layout meets the
+clock with 79 ps to spare. The proofs and their depths are listed in
 [doc/formal.rst](doc/formal.rst), and the coverage per file in
 [doc/test_plan.rst](doc/test_plan.rst).
 
@@ -161,17 +160,14 @@ slack. The proofs and their depths are listed in
   write, so it does not complete within 7,000 cycles. The target is met as
   the period of back-to-back jobs (6,190 cycles). A lone job must cross the
   bus twice and build its tables first.
-- The full design misses 320 MHz at the slow corner in synthesis by
-  112.5 ps (ideal clocks), after two rounds of re-pipelining. The first
-  round cut the Karatsuba half sums, the leaf adds and the lanes' modular
-  add and subtract into short stages (multiplier latency 23 to 27),
-  moved the DMA and four-step address arithmetic off wide carry chains
-  and split the performance counters
-  (-219.7 ps, all failing endpoints in the 128-bit stages of the
-  multipliers' adds). The second cut those adds into 64-bit stages, which
-  raised the multiplier latency from 27 to 34 cycles (-112.5 ps). The
-  multiplier alone meets the clock (`make synth-mul`, +140.4 ps), and one
-  lane alone misses it by 1.5 ps in the same adds (`make synth-lane`).
+- One lane synthesized alone misses 320 MHz at the slow corner by 1.5 ps
+  (ideal clocks) in a 64-bit stage of its multiplier's carry-propagate
+  add (`make synth-lane`), although the full design, which holds four such
+  lanes, now meets the clock (`make synth`, +42.9 ps) and the multiplier
+  alone meets it (`make synth-mul`, +140.4 ps). The previous revision of
+  the full design missed by 112.5 ps in those adds, with the same
+  multiplier and lane. The tool's results for these adds vary by tens of
+  picoseconds with the rest of the design, so the margin is thin.
 - `make pnr` (layout of the units, equivalence of the routed netlists,
   gate-level simulation from X) is not written. Hold timing has not been
   checked.
