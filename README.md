@@ -130,7 +130,7 @@ butterflies only, (`PERF_LANE_OPS` - `PERF_SCALE_OPS`) over 4 x
 | compute span of one 2^12-point forward job, compute request to last write-back, 4 lanes | 6,198 cycles | none | `make test-agen` (`test-agen-perf`, job 24) |
 | period of back-to-back 2^12-point forward jobs, 2 lanes | 12,325 cycles | none | `make test`, case `perf_l2_o12` |
 | 2^20-point forward four-step job alone, 4 lanes, `LOG_ONCHIP` 12, `FIELD_W` 32 | 2,923,474 cycles, lane utilization 98.6%, butterflies only 89.7% | at least 85% | `make test`, case `fs_perf_2p20` |
-| the same job at `FIELD_W` 256 | 2,923,571 cycles, lane utilization 98.6%, butterflies only 89.7% | at least 85% | `make test-long-2p20-w256` |
+| the same job at `FIELD_W` 256 | 2,923,587 cycles, lane utilization 98.6%, butterflies only 89.7% | at least 85% | `make test-long-2p20-w256` |
 | 2^21-point inverse coset job, then a forward coset round trip in place, 4 lanes, `LOG_ONCHIP` 12, `FIELD_W` 32 | 6,625,829 and 6,622,440 cycles, DONE, sampled outputs equal to direct evaluation, the round trip returns the input | none | `make test-long-2p21-coset` |
 | 2^20-point inverse coset four-step job alone, 4 lanes, `LOG_ONCHIP` 12, `FIELD_W` 32 | 3,187,544 cycles, lane utilization 98.7%, butterflies only 82.2% | none | `make test-long-2p20-coset-perf` |
 | bit-reversal pass, `LOG_ONCHIP` 12, 2^14 elements, write responses after 150 cycles | 5,032 cycles per 2^12 elements (5,517 with 20% ready stalls) | none | `make test-reversal` (`test-reversal-rate`) |
