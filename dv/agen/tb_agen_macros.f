@@ -1,4 +1,2 @@
 -F tb_agen.f
-fakeregfile_128x64.sv
-fakeregfile_64x64.sv
-fakeregfile_32x46.sv
+-F ../macros/macros.f

@@ -15,7 +15,10 @@ module bnt_ram_1r1w #(
   localparam int unsigned ADDR_W = $clog2(DEPTH);
   localparam int unsigned MACRO_MIN_BITS = 4096;
 
+  // simulation maps to the macro models when BNT_RAM_MACROS is defined
 `ifdef SYNTHESIS
+  localparam bit MAP_MACROS = 1'b1;
+`elsif BNT_RAM_MACROS
   localparam bit MAP_MACROS = 1'b1;
 `else
   localparam bit MAP_MACROS = 1'b0;
