@@ -10,10 +10,13 @@ module bnt_fifo_formal #(
     output logic             o_rst_n,
     output logic             o_ok_order,
     output logic             o_ok_flags,
-    output logic             o_ok_count
+    output logic             o_ok_count,
+    output logic             o_ok_state
 );
 
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
+  localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam int unsigned INDEX_W = COUNT_W + 1;
 
   logic started_r = 1'b0;
   logic rst_n;
@@ -30,6 +33,8 @@ module bnt_fifo_formal #(
   logic [COUNT_W-1:0] track_ahead_r;
   logic track_start;
   logic track_leave;
+  logic [INDEX_W-1:0] write_index;
+  logic [INDEX_W-1:0] track_index;
 
   // one reset cycle at the start
   always_ff @(posedge i_clk) started_r <= 1'b1;
@@ -84,5 +89,18 @@ module bnt_fifo_formal #(
   assign o_ok_flags = !rst_n || ((empty == (count_r == '0)) && (full == (count_r == COUNT_W'(DEPTH))));
   assign o_ok_count = !rst_n || ((count_r <= COUNT_W'(DEPTH)) &&
       (!track_valid_r || (track_ahead_r < count_r)));
+
+  // The FIFO's own pointers and the slot of the tracked entry. These make the
+  // properties inductive, so deep builds need not be searched to full occupancy.
+  function automatic logic [INDEX_W-1:0] wrap(input logic [INDEX_W-1:0] index);
+    return (index >= INDEX_W'(DEPTH)) ? index - INDEX_W'(DEPTH) : index;
+  endfunction
+
+  assign write_index = wrap(INDEX_W'(u_dut.rd_ptr_r) + INDEX_W'(count_r));
+  assign track_index = wrap(INDEX_W'(u_dut.rd_ptr_r) + INDEX_W'(track_ahead_r));
+  assign o_ok_state = !rst_n || ((u_dut.count_r == count_r) &&
+      (INDEX_W'(u_dut.rd_ptr_r) < INDEX_W'(DEPTH)) &&
+      (INDEX_W'(u_dut.wr_ptr_r) == write_index) &&
+      (!track_valid_r || (u_dut.entry_r[PTR_W'(track_index)] == track_data_r)));
 
 endmodule

@@ -12,6 +12,7 @@ module bnt_fifo_formal_check #(
   wire ok_order;
   wire ok_flags;
   wire ok_count;
+  wire ok_state;
 
   bnt_fifo_formal u_harness (
       .i_clk     (i_clk),
@@ -22,13 +23,15 @@ module bnt_fifo_formal_check #(
       .o_rst_n   (rst_n),
       .o_ok_order(ok_order),
       .o_ok_flags(ok_flags),
-      .o_ok_count(ok_count)
+      .o_ok_count(ok_count),
+      .o_ok_state(ok_state)
   );
 
   always @(posedge i_clk) begin
     fifo_order : assert (ok_order);
     fifo_flags : assert (ok_flags);
     fifo_count : assert (ok_count);
+    fifo_state : assert (ok_state);
   end
 
 endmodule

@@ -11,8 +11,17 @@ module bnt_fifo_formal_sva #(
     input logic [$clog2(DEPTH+1)-1:0] i_count,
     input logic                       i_track_valid,
     input logic [$clog2(DEPTH+1)-1:0] i_track_ahead,
-    input logic [          WIDTH-1:0] i_track_data
+    input logic [          WIDTH-1:0] i_track_data,
+    input logic [$clog2(DEPTH+1)-1:0] i_fifo_count,
+    input logic [$clog2(DEPTH+1)-1:0] i_rd_ptr,
+    input logic [$clog2(DEPTH+1)-1:0] i_wr_ptr,
+    input logic [    DEPTH-1:0][WIDTH-1:0] i_entries
 );
+
+  // pointers are passed in so that the assertions use their sampled values
+  function automatic int unsigned slot(input int unsigned pointer, input int unsigned ahead);
+    return (pointer + ahead) % DEPTH;
+  endfunction
 
   fifo_order :
   assert property (@(posedge i_clk) 
@@ -26,6 +35,14 @@ module bnt_fifo_formal_sva #(
 
   fifo_count :
   assert property (@(posedge i_clk) i_rst_n |-> i_count <= DEPTH);
+
+  fifo_pointers :
+  assert property (@(posedge i_clk)
+      i_rst_n |-> i_fifo_count == i_count && i_rd_ptr < DEPTH && i_wr_ptr == slot(i_rd_ptr, i_count));
+
+  fifo_tracked_slot :
+  assert property (@(posedge i_clk)
+      i_rst_n && i_track_valid |-> i_entries[slot(i_rd_ptr, i_track_ahead)] == i_track_data);
 
   fifo_tracked_held :
   assert property (@(posedge i_clk) i_rst_n && i_track_valid |-> i_track_ahead < i_count);
@@ -45,5 +62,9 @@ bind bnt_fifo_formal bnt_fifo_formal_sva #(
     .i_count      (count_r),
     .i_track_valid(track_valid_r),
     .i_track_ahead(track_ahead_r),
-    .i_track_data (track_data_r)
+    .i_track_data (track_data_r),
+    .i_fifo_count (u_dut.count_r),
+    .i_rd_ptr     (u_dut.rd_ptr_r),
+    .i_wr_ptr     (u_dut.wr_ptr_r),
+    .i_entries    (u_dut.entry_r)
 );

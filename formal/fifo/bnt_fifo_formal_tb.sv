@@ -15,6 +15,7 @@ module bnt_fifo_formal_tb;
   logic ok_order;
   logic ok_flags;
   logic ok_count;
+  logic ok_state;
   int unsigned push_percent;
   int unsigned pop_percent;
   int unsigned tracked;
@@ -34,7 +35,8 @@ module bnt_fifo_formal_tb;
       .o_rst_n   (rst_n),
       .o_ok_order(ok_order),
       .o_ok_flags(ok_flags),
-      .o_ok_count(ok_count)
+      .o_ok_count(ok_count),
+      .o_ok_state(ok_state)
   );
 
   // rates change every phase so that the queue fills and drains
@@ -68,7 +70,7 @@ module bnt_fifo_formal_tb;
     if (rst_n) begin
       if (u_harness.track_leave) tracked <= tracked + 1;
       if (u_harness.full) full_cycles <= full_cycles + 1;
-      if (!(ok_order && ok_flags && ok_count)) $error("fifo: harness flag low");
+      if (!(ok_order && ok_flags && ok_count && ok_state)) $error("fifo: harness flag low");
     end
   end
 

@@ -1,16 +1,20 @@
 [tasks]
-depth3
-depth4
+depth3 pdr
+depth4 pdr
+depth16 induction
 
 [options]
 mode prove
+induction: depth 4
 
 [engines]
-abc pdr
+pdr: abc pdr
+induction: smtbmc bitwuzla
 
 [script]
 depth3: read_slang --ignore-assertions --top bnt_fifo_formal -G WIDTH=8 -G DEPTH=3 bnt_fifo.sv bnt_fifo_formal.sv
 depth4: read_slang --ignore-assertions --top bnt_fifo_formal -G WIDTH=8 -G DEPTH=4 bnt_fifo.sv bnt_fifo_formal.sv
+depth16: read_slang --ignore-assertions --top bnt_fifo_formal -G WIDTH=8 -G DEPTH=16 bnt_fifo.sv bnt_fifo_formal.sv
 read_verilog -formal -sv bnt_fifo_formal_check.sv
 prep -top bnt_fifo_formal_check
 
