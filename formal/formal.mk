@@ -6,8 +6,8 @@ FORMAL_BUILD ?= $(BUILD)/formal
 FORMAL_TIMEOUT ?= 1800
 
 # proofs as unit.task, each a task of the unit's script in formal/<unit>
-FORMAL_PROOFS := fifo.depth3 fifo.depth4 dma.tags cmdq.ring5 seq.owners seq.any_slot \
-  mul.reduce mul.full
+FORMAL_PROOFS := fifo.depth3 fifo.depth4 fifo.depth16 dma.tags cmdq.ring5 seq.owners seq.any_slot \
+  mul.prefix mul.adder mul.leaf mul.tree mul.product mul.low mul.reduce mul.full
 FORMAL_SBY_fifo := fifo.sby
 FORMAL_SBY_dma := dma.sby
 FORMAL_SBY_cmdq := cmdq.sby
@@ -16,7 +16,7 @@ FORMAL_SBY_mul := mont_mul.sby
 
 # simulations as unit.name, parameters in FORMAL_SIM_PARAMS_<unit>.<name>
 FORMAL_SIMS := fifo.depth3 fifo.depth4 fifo.depth16 dma.onchip4 dma.onchip6 cmdq.ring4 cmdq.ring9 seq.in_order seq.any_slot \
-  mont_mul.w16
+  mont_mul.w16 mul_parts.w16
 
 FORMAL_SIM_FILES_fifo := rtl/common/bnt_fifo.sv formal/fifo/bnt_fifo_formal.sv \
   formal/fifo/bnt_fifo_formal_sva.sv formal/fifo/bnt_fifo_formal_tb.sv
@@ -58,22 +58,17 @@ FORMAL_SIM_TOP_mont_mul := bnt_mont_mul_formal_tb
 FORMAL_SIM_DUT_mont_mul := bnt_mont_mul
 FORMAL_SIM_PARAMS_mont_mul.w16 :=
 
+FORMAL_SIM_FILES_mul_parts := rtl/bnt_pkg.sv -F rtl/mont_mul.f \
+  $(addprefix formal/mul/,bnt_prefix_adder_formal.sv bnt_mul_adder_formal.sv bnt_mul_leaf_formal.sv \
+  bnt_mul_tree_formal.sv bnt_mul_product_formal.sv bnt_mul_low_formal.sv bnt_mul_reduce_formal.sv) \
+  formal/mont_mul/bnt_mul_parts_formal_sva.sv formal/mont_mul/bnt_mul_parts_formal_tb.sv
+FORMAL_SIM_TOP_mul_parts := bnt_mul_parts_formal_tb
+FORMAL_SIM_DUT_mul_parts := bnt_mul_adder bnt_mul_leaf bnt_mul_tree bnt_mul_product bnt_mul_low bnt_mul_reduce
+FORMAL_SIM_PARAMS_mul_parts.w16 :=
+
 .PHONY: formal formal-sim
 
-# proofs that are run and reported but do not fail the target, each one listed with its
-# reason in the known issues of the README
-FORMAL_KNOWN := mul.full
-FORMAL_KNOWN_TIMEOUT ?= 300
-
-formal: $(addprefix formal-proof-,$(filter-out $(FORMAL_KNOWN),$(FORMAL_PROOFS))) \
-  $(addprefix formal-known-,$(FORMAL_KNOWN))
-
-formal-known-%:
-	@if $(MAKE) --no-print-directory formal-proof-$* FORMAL_TIMEOUT=$(FORMAL_KNOWN_TIMEOUT); then \
-	  echo "formal: $* passed, so it can leave FORMAL_KNOWN"; \
-	else \
-	  echo "formal: $* failed or was not decided within $(FORMAL_KNOWN_TIMEOUT) s, a known issue"; \
-	fi
+formal: $(addprefix formal-proof-,$(FORMAL_PROOFS))
 
 formal-sim: $(addprefix formal-sim-,$(FORMAL_SIMS))
 

@@ -12,6 +12,7 @@ module bnt_mont_mul_formal
   localparam int unsigned DOUBLE_W = 2 * FIELD_W;
   localparam int unsigned WIDE_W = DOUBLE_W + 1;
   localparam logic [FIELD_W-1:0] Q = 16'h2fff;
+  localparam int unsigned PRODUCT_LATENCY = mul_product_latency(FIELD_W);
 
   logic rst_n;
   logic started = 1'b0;
@@ -27,6 +28,11 @@ module bnt_mont_mul_formal
   logic [FIELD_W-1:0] mb;
   logic [WIDE_W-1:0] reduced;
   logic [WIDE_W-1:0] target;
+  logic [PRODUCT_LATENCY:0][FIELD_W-1:0] a_product_copy;
+  logic [PRODUCT_LATENCY:0][FIELD_W-1:0] b_product_copy;
+  logic [DOUBLE_W-1:0] product_lo_plain;
+  logic [DOUBLE_W-1:0] product_hi_plain;
+  logic [7:0] steps = 8'd0;
 
   // one reset cycle at the start
   always @(posedge i_clk) started <= 1'b1;
@@ -59,6 +65,24 @@ module bnt_mont_mul_formal
     a_copy <= {a_copy[MUL_LATENCY-2:0], i_a};
     b_copy <= {b_copy[MUL_LATENCY-2:0], i_b};
     if (!rst_n) valid_copy <= '0;
+  end
+
+  // The proof cuts the product's outputs and assumes what its own proofs show, a plain
+  // product of its operand registers, the high half one cycle after the low half.
+  always_ff @(posedge i_clk) begin
+    a_product_copy <= {a_product_copy[PRODUCT_LATENCY-1:0], u_dut.a_r};
+    b_product_copy <= {b_product_copy[PRODUCT_LATENCY-1:0], u_dut.b_r};
+    if (steps != 8'hff) steps <= steps + 8'd1;
+  end
+
+  assign product_lo_plain = DOUBLE_W'(a_product_copy[PRODUCT_LATENCY-1]) *
+      DOUBLE_W'(b_product_copy[PRODUCT_LATENCY-1]);
+  assign product_hi_plain = DOUBLE_W'(a_product_copy[PRODUCT_LATENCY]) *
+      DOUBLE_W'(b_product_copy[PRODUCT_LATENCY]);
+
+  always_comb begin
+    if (steps >= 8'(PRODUCT_LATENCY)) assume (u_dut.product_lo == product_lo_plain[FIELD_W-1:0]);
+    if (steps > 8'(PRODUCT_LATENCY)) assume (u_dut.product_hi == product_hi_plain[DOUBLE_W-1:FIELD_W]);
   end
 
   assign a_issued = a_copy[MUL_LATENCY-1];

@@ -1,0 +1,106 @@
+module bnt_mul_tree_formal
+  import bnt_pkg::*;
+#(
+    parameter int unsigned ROWS = 126,
+    parameter int unsigned WIDTH = 32,
+    parameter int unsigned LATENCY = 3
+) (
+    input logic                       i_clk,
+    input logic [ROWS-1:0][WIDTH-1:0] i_rows
+);
+
+  localparam int unsigned LEVELS = mul_tree_levels(ROWS);
+
+  // every fourth level and the last one end in a register
+  function automatic bit registered(input int unsigned level);
+    return (level + 1) % 4 == 0 || level + 1 == LEVELS;
+  endfunction
+
+  function automatic int unsigned registers();
+    int unsigned count;
+    count = 0;
+    for (int level = 0; level < LEVELS; level++) count += registered(level);
+    return count;
+  endfunction
+
+  if (LEVELS < 1 || registers() != LATENCY) begin : g_check
+    $error("tree of %0d rows has %0d registered levels, expected %0d", ROWS, registers(), LATENCY);
+  end
+
+  logic [WIDTH-1:0] sum;
+  logic [WIDTH-1:0] carry;
+  logic started = 1'b0;
+
+  always_ff @(posedge i_clk) started <= 1'b1;
+
+  bnt_mul_tree #(
+      .ROWS (ROWS),
+      .WIDTH(WIDTH)
+  ) u_dut (
+      .i_clk  (i_clk),
+      .i_rows (i_rows),
+      .o_sum  (sum),
+      .o_carry(carry)
+  );
+
+  // Each level replaces every group of three rows by two with the same sum and copies
+  // the rest. A sum over all rows at once is not decided by the solver, so every column
+  // of every compressor is checked as a full adder, its carry one column up and the
+  // top column's carry dropped, which gives the same sum modulo 2^WIDTH.
+  for (genvar level = 0; level < LEVELS; level++) begin : g_level
+    localparam int unsigned IN_ROWS = mul_tree_rows(ROWS, level);
+    localparam int unsigned OUT_ROWS = mul_tree_rows(ROWS, level + 1);
+    localparam int unsigned GROUPS = IN_ROWS / 3;
+
+    logic [IN_ROWS-1:0][WIDTH-1:0] rows_in;
+    logic [OUT_ROWS-1:0][WIDTH-1:0] rows_nxt;
+    logic [OUT_ROWS-1:0][WIDTH-1:0] rows_out;
+    logic [OUT_ROWS-1:0][WIDTH-1:0] rows_copy;
+    logic [IN_ROWS-1:0][WIDTH-1:0] rows_before;
+    logic [1:0] bits;
+    logic [WIDTH-1:0] column_sum;
+    logic [WIDTH-1:0] column_carry;
+
+    assign rows_in  = u_dut.g_tree.g_level[level].rows_in;
+    assign rows_nxt = u_dut.g_tree.g_level[level].rows_nxt;
+    assign rows_out = u_dut.g_tree.g_level[level].rows_out;
+
+    if (level == 0) begin : g_first
+      assign rows_before = i_rows;
+    end else begin : g_next
+      assign rows_before = g_level[level-1].rows_out;
+    end
+
+    always_ff @(posedge i_clk) begin
+      rows_copy <= rows_nxt;
+    end
+
+    always_comb begin
+      assert (rows_in == rows_before);
+      for (int group = 0; group < GROUPS; group++) begin
+        column_sum = '0;
+        column_carry = '0;
+        for (int column = 0; column < WIDTH; column++) begin
+          bits = 2'(rows_in[3*group][column]) + 2'(rows_in[3*group+1][column]) +
+              2'(rows_in[3*group+2][column]);
+          column_sum[column] = bits[0];
+          if (column + 1 < WIDTH) column_carry[column+1] = bits[1];
+        end
+        assert (rows_nxt[2*group] == column_sum && rows_nxt[2*group+1] == column_carry);
+      end
+      for (int rest = 0; rest < IN_ROWS - 3 * GROUPS; rest++) begin
+        assert (rows_nxt[2*GROUPS+rest] == rows_in[3*GROUPS+rest]);
+      end
+      if (registered(level)) begin
+        if (started) assert (rows_out == rows_copy);
+      end
+      else assert (rows_out == rows_nxt);
+    end
+  end
+
+  always_comb begin
+    assert (sum == g_level[LEVELS-1].rows_out[0]);
+    assert (carry == g_level[LEVELS-1].rows_out[1]);
+  end
+
+endmodule
