@@ -5,7 +5,7 @@ depth16 induction
 
 [options]
 mode prove
-induction: depth 4
+induction: depth 6
 
 [engines]
 pdr: abc pdr
