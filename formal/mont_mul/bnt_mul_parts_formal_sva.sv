@@ -103,12 +103,13 @@ module bnt_mul_product_formal_sva
       i_steps >= SPLIT_LATENCY |->
       i_x_leaf == $past(i_a_split, SPLIT_LATENCY) && i_y_leaf == $past(i_b_split, SPLIT_LATENCY));
 
+  // rows and sums carry unknown values in a four-state run until the pipeline is full
   product_rows :
-  assert property (@(posedge i_clk) i_leaf_rows == i_leaf_weighted);
+  assert property (@(posedge i_clk) i_steps > PRODUCT_LATENCY |-> i_leaf_rows == i_leaf_weighted);
 
   product_add :
   assert property (@(posedge i_clk)
-      i_steps > ADD_LATENCY |->
+      i_steps > PRODUCT_LATENCY |->
       i_product_lo == $past(i_tree_total[FIELD_W-1:0], ADD_LATENCY) &&
       i_product_hi == $past(i_tree_total[DOUBLE_W-1:FIELD_W], ADD_LATENCY + 1));
 

@@ -29,9 +29,11 @@ module bnt_mul_tree_formal
 
   logic [WIDTH-1:0] sum;
   logic [WIDTH-1:0] carry;
-  logic started = 1'b0;
+  logic [7:0] steps = 8'd0;
 
-  always_ff @(posedge i_clk) started <= 1'b1;
+  always_ff @(posedge i_clk) begin
+    if (steps != 8'hff) steps <= steps + 8'd1;
+  end
 
   bnt_mul_tree #(
       .ROWS (ROWS),
@@ -92,7 +94,7 @@ module bnt_mul_tree_formal
         assert (rows_nxt[2*GROUPS+rest] == rows_in[3*GROUPS+rest]);
       end
       if (registered(level)) begin
-        if (started) assert (rows_out == rows_copy);
+        if (steps != '0) assert (rows_out == rows_copy);
       end
       else assert (rows_out == rows_nxt);
     end
