@@ -66,9 +66,14 @@ FORMAL_SIM_TOP_mul_parts := bnt_mul_parts_formal_tb
 FORMAL_SIM_DUT_mul_parts := bnt_mul_adder bnt_mul_leaf bnt_mul_tree bnt_mul_product bnt_mul_low bnt_mul_reduce
 FORMAL_SIM_PARAMS_mul_parts.w16 :=
 
-.PHONY: formal formal-sim
+# proofs that need more time than make formal has in CI, run by make formal-long
+FORMAL_LONG := seq.owners
 
-formal: $(addprefix formal-proof-,$(FORMAL_PROOFS))
+.PHONY: formal formal-long formal-sim
+
+formal: $(addprefix formal-proof-,$(filter-out $(FORMAL_LONG),$(FORMAL_PROOFS)))
+
+formal-long: $(addprefix formal-proof-,$(FORMAL_LONG))
 
 formal-sim: $(addprefix formal-sim-,$(FORMAL_SIMS))
 
