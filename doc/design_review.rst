@@ -172,7 +172,7 @@ Second review
        buffer it needs at once.
      - ``coset_mix_w64_l4``, ``coset_mix_w16_l1`` (coset jobs claiming two
        buffers between plain jobs); the sequencer ownership proof
-       (``make formal``, ``seq.owners``); the exact sequence, a 2^14-point
+       (``make formal-long``, ``seq.owners``); the exact sequence, a 2^14-point
        pointwise job followed at once by a resident coset job, in
        ``pw_s3_w256_o12_l4`` and ``pw_s3_w16_o6_l4``
    * - S4

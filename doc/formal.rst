@@ -3,12 +3,13 @@ Bandoneon-NTT formal proofs
 
 Five units are proved with SymbiYosys at small builds: the FIFO, the tag
 pool of the read DMA, the command queue, the buffer ownership of the
-sequencer and the Montgomery multiplier. Each proof wraps the unit in a
-harness that drives it from free inputs, keeps its own reference state and
-computes one flag per property. A small check
-module asserts the flags. Every property is also written as concurrent SVA
-in a bind file, and the same harness runs in the simulator under a random
-testbench that checks those assertions.
+sequencer and the Montgomery multiplier, the last as a chain of proofs that
+meet at cut points. Each proof wraps the unit in a harness that drives it
+from free inputs, keeps its own reference state and computes one flag per
+property, which a small check module asserts. The multiplier harnesses
+assert their properties themselves. Every property is also written as
+concurrent SVA in a bind file, and the same harness runs in the simulator
+under a random testbench that checks those assertions.
 
 The proof reader takes immediate assertions and single-expression clocked
 assertions only. The units' own concurrent assertions use implications, so
@@ -16,8 +17,10 @@ the proofs read the RTL with assertions ignored and those assertions are
 checked in the simulation runs instead. The harnesses read a few internal
 registers by hierarchical name where a property concerns internal state
 (the tag pool's free bits, the descriptor tag's busy flag, the descriptor
-response held by the command queue, and the sequencer's early finish and
-abort flush, which give buffers back without a port event).
+response held by the command queue, the sequencer's early finish and
+abort flush, which give buffers back without a port event, and the FIFO's
+pointers and storage). The multiplier harnesses read the nets at their
+cut points and the levels of the compressor tree.
 
 Properties
 ----------
@@ -36,22 +39,30 @@ reset, the reset cycle included.
    * - ``fifo_order``: an entry leaves exactly when every entry pushed
        before it has left, with its data, so nothing is lost, duplicated
        or reordered
-     - ``bnt_fifo``, ``WIDTH`` 8, ``DEPTH`` 3 and 4
+     - ``bnt_fifo``, ``WIDTH`` 8, ``DEPTH`` 3, 4 and 16
      - proved unbounded
-     - abc pdr
+     - abc pdr (3 and 4), smtbmc bitwuzla k-induction of depth 6 (16)
      - ``fifo_order``
    * - ``fifo_flags``: ``o_empty`` and ``o_full`` match the reference
        occupancy
-     - ``bnt_fifo``, ``DEPTH`` 3 and 4
+     - ``bnt_fifo``, ``DEPTH`` 3, 4 and 16
      - proved unbounded
-     - abc pdr
+     - as above
      - ``fifo_empty``, ``fifo_full``
    * - ``fifo_count``: occupancy never exceeds ``DEPTH`` (no overflow or
        underflow)
-     - ``bnt_fifo``, ``DEPTH`` 3 and 4
+     - ``bnt_fifo``, ``DEPTH`` 3, 4 and 16
      - proved unbounded
-     - abc pdr
+     - as above
      - ``fifo_count``, ``fifo_tracked_held``
+   * - ``fifo_state``: the FIFO's count equals the reference occupancy, the
+       write pointer is the read pointer plus the count modulo ``DEPTH``,
+       and the tracked entry is stored at the read pointer plus the number
+       of entries ahead of it
+     - ``bnt_fifo``, ``DEPTH`` 3, 4 and 16
+     - proved unbounded
+     - as above
+     - ``fifo_pointers``, ``fifo_tracked_slot``
    * - ``dma_unique``: no read address is issued with an ID whose burst is
        still outstanding
      - ``bnt_dma_rd``, ``LOG_ONCHIP`` 4, ``FIELD_W`` 16
@@ -108,29 +119,168 @@ reset, the reset cycle included.
      - smtbmc bitwuzla
      - ``seq_tw_take``, ``seq_tw_load``, ``seq_tw_stages``,
        ``seq_tw_factors``
-   * - output bound ``o_c < MODULUS``
+   * - multiplier output bound and identity
      - ``bnt_mont_mul``, ``FIELD_W`` 16, ``MODULUS`` 0x3001
-     - bounded, depth 37, not closed
+     - see Multiplier proof chain
      - smtbmc bitwuzla
-     - ``mul_bound``
-   * - identity ``o_c * 2^16 == a * b mod MODULUS`` and the output valid
-       ``MUL_LATENCY`` cycles after the input valid
-     - ``bnt_mont_mul``, ``FIELD_W`` 16
-     - bounded, depth 37, not closed
-     - smtbmc bitwuzla
-     - ``mul_identity``, ``mul_latency``
-   * - reduction stage alone
-     - ``bnt_mul_reduce``, ``FIELD_W`` 16
-     - bounded, depth 8
-     - smtbmc bitwuzla
-     - none
+     - ``mul_bound``, ``mul_identity``, ``mul_latency``
 
-The multiplier depth of 37 is ``MUL_LATENCY`` plus three, so operands
-entering in the first cycles after reset reach the output inside the bound.
-That proof has not closed yet (see known issues).
 In the command queue harness a fourth job in flight first becomes possible
 at step 25 (found with the deliberate bug below), so the bound of 28 covers
 states with three jobs in flight but only a few cycles of them.
+
+At ``DEPTH`` 16 the FIFO properties are proved together with
+``fifo_state``, which makes them inductive, so k-induction closes at a
+depth of 6. Without it, abc pdr did not finish in 10 minutes and a bounded
+proof stalled at step 19.
+
+Multiplier proof chain
+----------------------
+
+The whole multiplier at ``FIELD_W`` 16 and ``MODULUS`` 0x3001 is not
+decided by the solver in one proof, because it has to show that the
+Karatsuba product equals the product. It is proved instead as a chain of
+proofs, one per module, joined at cut points. A proof script cuts a net
+with ``cutpoint``, which removes the net's driver and gives the net a free
+value in every cycle. Every cut net is covered by the proof of the module
+that drives it, and the proof above the cut either holds for any value of
+the net or assumes exactly what that proof shows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Module and build
+     - Nets cut
+     - Property
+     - Kind
+     - Assertion twin
+   * - ``mul.prefix``
+     - ``bnt_prefix_adder``, ``WIDTH`` 2, 3, 5, 9, 16, 25, 48 and 64
+     - none
+     - ``{o_carry, o_sum}`` is the plain sum of ``i_a``, ``i_b`` and
+       ``i_carry``
+     - k-induction, depth 2
+     - ``prefix_sum``
+   * - ``mul.adder``
+     - ``bnt_mul_adder`` through its ports, ``WIDTH`` and ``STAGES`` of
+       4 and 1, 5 and 1, 8 and 1, 10 and 1, 16 and 1, 25 and 1, 34 and 1,
+       65 and 2, 70 and 2, 128 and 3, 256 and 4
+     - none
+     - the outputs equal the plain sum of the inputs ``STAGES`` cycles
+       earlier
+     - k-induction, depth 5
+     - ``adder_sum``
+   * - ``mul.leaf``
+     - ``bnt_mul_leaf``, ``OP_W`` 5
+     - none
+     - ``o_product`` is the plain product of the operands 2 cycles earlier
+     - k-induction, depth 3
+     - ``leaf_product``
+   * - ``mul.tree``
+     - ``bnt_mul_tree``, 126 rows of 32 bits (the product's tree)
+     - none
+     - every column of every 3:2 compressor is a full adder, its carry one
+       column up and the top column's carry dropped, the other rows are
+       copied, each level reads the level before it, exactly 3 levels end
+       in a register, and ``o_sum`` and ``o_carry`` are the last two rows
+     - k-induction, depth 1
+     - ``tree_sum`` (the sum of the outputs is the sum of the rows 3 cycles
+       earlier)
+   * - ``mul.product``
+     - ``bnt_mul_product``, ``FIELD_W`` 16
+     - leaf products, tree outputs (``sum``, ``carry``)
+     - the leaf operands are the Karatsuba digit sums of ``i_a`` and ``i_b``
+       3 cycles earlier, the rows of each leaf add up to the merge of that
+       leaf alone plus the constant left by its complemented rows, the
+       constant row cancels those constants, ``o_product_lo`` is the low
+       half of ``sum + carry`` one cycle earlier and ``o_product_hi`` the
+       high half two cycles earlier
+     - k-induction, depth 4
+     - ``product_split``, ``product_rows``, ``product_add``
+   * - ``mul.low``
+     - ``bnt_mul_low``, ``FIELD_W`` 16
+     - none
+     - ``o_m`` is ``i_product_lo * 0x2fff`` modulo 2^16, 2 cycles earlier
+     - k-induction, depth 3
+     - ``low_product``
+   * - ``mul.reduce``
+     - ``bnt_mul_low`` and ``bnt_mul_reduce`` with the multiplier's
+       alignment delay, ``FIELD_W`` 16
+     - none
+     - for any Ma below P^2, ``c < P`` and ``c * 2^16`` is Ma + Mb·P or
+       that less P·2^16, 5 cycles later
+     - bounded, depth 8
+     - ``reduce_bound``, ``reduce_identity``
+   * - ``mul.full``
+     - ``bnt_mont_mul``, ``FIELD_W`` 16
+     - ``product_lo``, ``product_hi``
+     - assumes ``product_lo`` is the low half of ``a_r * b_r`` 9 cycles
+       earlier and ``product_hi`` the high half 10 cycles earlier; asserts
+       ``o_c < MODULUS``, ``o_c * 2^16`` equal to a·b + Mb·P or that less
+       P·2^16, and ``o_valid`` exactly ``MUL_LATENCY`` cycles after
+       ``i_valid``
+     - bounded, depth 36
+     - ``mul_bound``, ``mul_identity``, ``mul_latency``
+
+The merge is checked leaf by leaf and the tree column by column because
+the sums were not decided whole. With free leaf products, the merge
+through the tree and the adds against K(L) was still undecided after 7
+minutes with bitwuzla and after 3 minutes with yices and boolector. The 126
+rows against K(L) with the tree cut, the tree alone against the sum of its
+rows, and one tree level against the sums of its groups were each still
+undecided after 2 to 4 minutes.
+
+The chain gives the whole multiplier as follows, with L the 27 leaf
+products and K the nested merge that the harness writes out, which takes
+the low, high and half-sum products of a level to high·2^2h + (sum - low -
+high)·2^h + low.
+
+#. Summed over its columns with their weights, each compressor keeps the
+   sum of its rows modulo 2^32, so ``sum + carry`` is the sum of the 126
+   rows 3 cycles earlier (``mul.tree``).
+#. The rows of each leaf add up to K of that leaf alone plus the constant
+   that its complemented rows leave, and the constant row cancels those
+   constants (``mul.product``). Rows are numbered over the valid Karatsuba
+   terms in order and the harness checks that there are exactly 125 of
+   them, so each row other than the constant belongs to one leaf. K is
+   linear, so the rows add up to K(L).
+#. ``o_product_lo`` and ``o_product_hi`` are the halves of ``sum + carry``
+   one and two cycles earlier (``mul.product``), so they are the halves of
+   K(L) taken 4 and 5 cycles earlier.
+#. Each leaf product is the product of its operands 2 cycles earlier
+   (``mul.leaf``), and the operands are the digit sums of the inputs 3
+   cycles before that (``mul.product``). By the Karatsuba identity ("How to
+   optimize Montgomery modular multiplication on FPGA", section 4), applied
+   at each of the three levels, K of these products is a·b. So
+   ``bnt_mul_product`` gives the low half of a·b 9 cycles after its inputs
+   and the high half 10 cycles after, which is what ``mul.full`` assumes
+   at its cut.
+#. ``mul.full`` proves the bound, the identity and the latency of
+   ``bnt_mont_mul`` with the real ``bnt_mul_low`` and ``bnt_mul_reduce``,
+   the operand registers, the alignment delays and the output pad.
+
+Every carry-propagate add stays in place in the proof of the module that
+holds it, so the proofs above cover the adds at 16 bits. ``mul.prefix`` and ``mul.adder`` prove them on
+their own, through their ports, also at the stage splits of the 256-bit
+build. Steps 2 and 4 rest on the Karatsuba identity and on the linearity
+of K, which are algebra and are not checked by a solver. The latencies are
+literal numbers in the harnesses, and ``mul.product`` checks at elaboration
+that 3 + 2 + 4 is the package's product latency.
+
+The datapath has no feedback, so a state from the first valid output on is
+reached at that step by some input sequence. The bounded proofs therefore
+cover every later cycle: ``mul.full`` checks up to step 35, the first valid
+output of operands entering right after reset, and ``mul.reduce`` up to
+step 7, two steps past its first output.
+
+At 256 bits the multiplier runs the same RTL with other parameters, so the
+16-bit chain says nothing directly about its constants (the CSD digits of
+Q and P, the product and reduction constants, the rounding columns), its
+35-bit leaves, its larger trees or its latency padding, and only the adds
+are proved at 256-bit sizes. The 256-bit multiplier is checked in
+simulation against the Python model (``make test-mul``) and inside the lanes
+and top-level cases.
 
 Environments
 ------------
@@ -170,14 +320,84 @@ the job fails early or is flushed.
 Running
 -------
 
-``make formal`` runs every proof and fails on a failed or undecided proof
-and on any tool error. A proof still running after ``FORMAL_TIMEOUT``
-seconds (1,800 by default) is stopped and fails. The proofs listed in
-``FORMAL_KNOWN`` are the exception: they run with a limit of
-``FORMAL_KNOWN_TIMEOUT`` seconds (300), their result is printed, and a
-failure does not fail the target. With ``make -j8 formal`` on
-an 8-core machine every proof other than ``mul.full`` finished within 5
-minutes, the longest being ``seq.owners`` at 288 seconds.
+``make formal`` runs every proof but those in ``FORMAL_LONG`` and fails
+on a failed or undecided proof and on any tool error. A proof still
+running after ``FORMAL_TIMEOUT`` seconds (1,800 by default) is stopped and
+fails. ``make formal-long`` runs the proofs in ``FORMAL_LONG``, which need
+more than the 3 minutes that CI gives ``make formal``. Only ``seq.owners``
+is there.
+
+The table gives each proof's wall time as measured by ``/usr/bin/time``
+around ``make formal-proof-<proof>``, and its CPU time as the proof tool
+reports it. The proofs ran at most three at a time on a shared 8-core
+machine whose load average stayed between 27 and 43, so the wall times are
+two to four times the CPU times. ``make -j8 formal`` as a whole was not
+timed. On an idle 8-core machine its wall time should come close to the
+longest CPU time in it (``seq.any_slot``, 165 seconds).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Kind
+     - Wall time (s)
+     - CPU time (s)
+   * - ``fifo.depth3``, ``fifo.depth4``
+     - abc pdr
+     - 6, 20
+     - 1, 2
+   * - ``fifo.depth16``
+     - k-induction, depth 6
+     - 6
+     - 1
+   * - ``dma.tags``
+     - bounded, depth 24
+     - 142
+     - 49
+   * - ``cmdq.ring5``
+     - bounded, depth 28
+     - 424
+     - 116
+   * - ``seq.any_slot``
+     - bounded, depth 16
+     - 327
+     - 165
+   * - ``seq.owners`` (``make formal-long``)
+     - bounded, depth 20
+     - 715
+     - 267
+   * - ``mul.prefix``
+     - k-induction, depth 2
+     - 18
+     - 5
+   * - ``mul.adder``
+     - k-induction, depth 5
+     - 107
+     - 37
+   * - ``mul.leaf``
+     - k-induction, depth 3
+     - 6
+     - 0
+   * - ``mul.tree``
+     - k-induction, depth 1
+     - 52
+     - 34
+   * - ``mul.product``
+     - k-induction, depth 4
+     - 128
+     - 50
+   * - ``mul.low``
+     - k-induction, depth 3
+     - 6
+     - 1
+   * - ``mul.reduce``
+     - bounded, depth 8
+     - 105
+     - 31
+   * - ``mul.full``
+     - bounded, depth 36
+     - 73
+     - 36
 
 ``make formal-sim`` runs the harnesses under their random testbenches
 (20,000 cycles each) with the twins bound in. Each run also fails when it
@@ -199,6 +419,8 @@ never three jobs in flight.
      - slots in job order, and any free slot
    * - multiplier
      - ``FIELD_W`` 16
+   * - multiplier parts
+     - the harnesses of ``mul.prefix`` to ``mul.reduce``, ``FIELD_W`` 16
 
 The twins were shown to fail on broken copies of the RTL, made by hand in a
 build folder. These are deliberate test bugs and none of them is in the
@@ -231,10 +453,51 @@ project.
      - load issued without checking that the next scratchpad buffer is free
      - ``seq_sp_take``, ``seq_sp_compute``, ``seq_sp_store``
      - ``seq_scratchpad`` fails at step 12
+   * - ``bnt_fifo``
+     - read pointer held when a push meets a pop (``DEPTH`` 16)
+     - ``fifo_order``, ``fifo_pointers``, ``fifo_tracked_slot``
+     - ``fifo_order`` and ``fifo_state`` fail at step 4
+   * - ``bnt_prefix_adder``
+     - carry input dropped
+     - ``prefix_sum``, ``adder_sum``, ``product_add``,
+       ``product_value``, ``mul_bound``, ``mul_identity``
+     - ``mul.prefix`` fails at step 0
+   * - ``bnt_mul_adder``
+     - carry between stages dropped
+     - ``adder_sum`` (no adder of the 16-bit multiplier has two stages)
+     - ``mul.adder`` fails at step 2
+   * - ``bnt_mul_leaf``
+     - one partial product row shifted one column too far
+     - ``leaf_product``, ``product_value``, ``mul_identity``
+     - ``mul.leaf`` fails at step 2
+   * - ``bnt_mul_tree``
+     - majority of the 3:2 compressors reduced to a AND b
+     - ``tree_sum``, ``leaf_product``, ``low_product``,
+       ``product_value``, ``reduce_bound``, ``reduce_identity``,
+       ``mul_bound``, ``mul_identity``
+     - ``mul.tree`` fails at step 0
+   * - ``bnt_mul_product``
+     - subtracted leaf terms not complemented
+     - ``product_rows``, ``product_value``, ``mul_bound``,
+       ``mul_identity``
+     - ``mul.product`` fails at step 0
+   * - ``bnt_mul_split``
+     - half sum of x taken from the low half of y
+     - ``product_split``, ``product_value``, ``mul_bound``,
+       ``mul_identity``
+     - ``mul.product`` fails at step 3
+   * - ``bnt_mul_low``
+     - negative CSD rows of Q not complemented
+     - ``low_product``, ``reduce_identity``, ``mul_identity``
+     - ``mul.low`` fails at step 2
+   * - ``bnt_mul_reduce``
+     - final subtraction removed
+     - ``reduce_bound``, ``mul_bound``
+     - ``mul.reduce`` fails at step 5, ``mul.full`` at step 35
    * - ``bnt_mont_mul``
-     - final subtraction of the reduction removed
-     - ``mul_bound``
-     - not run
+     - operand register b loaded from ``i_a``
+     - ``mul_identity``
+     - ``mul.full`` fails at step 35
 
 Known issues
 ------------
@@ -244,19 +507,18 @@ Known issues
   buffer rules are checked by the assertions of ``bnt_seq_fourstep`` in
   every top-level case.
 
-* The multiplier proof (``mul.full``) does not close. At a latency of 23
-  cycles, steps up to 23 passed in under a minute, but step 24, the first
-  with a valid output, was still undecided after 19 minutes in a
-  stand-alone run, because the solver has to show that the Karatsuba
-  product equals the product. The latency is now 34 and the first valid
-  output comes at step 35, which has not been run stand-alone. The task is
-  listed in ``FORMAL_KNOWN``, so ``make formal`` reports it as a known
-  failure. The reduction stage alone (``mul.reduce``) passes, and the
-  multiplier's twins pass in simulation.
+* The multiplier chain rests on the Karatsuba identity and on the
+  linearity of the merge, which are algebra, not solver results. The
+  chain is at 16 bits only, and the 256-bit multiplier is checked by
+  simulation.
 
-* ``bnt_fifo`` at ``DEPTH`` 16, the depth used for write bursts, is not
-  proved. The unbounded proof did not finish in 10 minutes and a bounded
-  proof stalled at step 19, so this build runs in simulation only.
+* ``seq.owners`` runs under ``make formal-long`` and not in CI, because it
+  takes 267 seconds of CPU time. ``seq.any_slot``, which lets a job take
+  any free slot, stays in ``make formal`` at a depth of 16 instead of 20.
+
+* ``bnt_prefix_adder`` does not elaborate at ``WIDTH`` 1. No adder in the
+  design has a chunk of one bit, so ``mul.prefix`` starts at 2.
+
 * Status write errors and ``i_ring_reset`` are outside the command queue
   environment, because a failed status write makes its job run again and
   write its status a second time.
