@@ -229,7 +229,7 @@ through the tree and the adds against K(L) was still undecided after 7
 minutes with bitwuzla and after 3 minutes with yices and boolector. The 126
 rows against K(L) with the tree cut, the tree alone against the sum of its
 rows, and one tree level against the sums of its groups were each still
-undecided after 2 to 4 minutes.
+undecided after 1 to 4 minutes.
 
 The chain gives the whole multiplier as follows, with L the 27 leaf
 products and K the nested merge that the harness writes out, which takes
