@@ -331,9 +331,10 @@ The table gives each proof's wall time as measured by ``/usr/bin/time``
 around ``make formal-proof-<proof>``, and its CPU time as the proof tool
 reports it. The proofs ran at most three at a time on a shared 8-core
 machine whose load average stayed between 27 and 43, so the wall times are
-two to four times the CPU times. ``make -j8 formal`` as a whole was not
-timed. On an idle 8-core machine its wall time should come close to the
-longest CPU time in it (``seq.any_slot``, 165 seconds).
+two to four times the CPU times. ``make -j3 formal`` took 579 seconds
+under that load, and ``make -j8 formal`` was not timed. On an idle 8-core
+machine its wall time should come close to the longest CPU time in it,
+that of ``seq.any_slot`` (165 and 178 seconds in two runs).
 
 .. list-table::
    :header-rows: 1
