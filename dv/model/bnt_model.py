@@ -385,6 +385,7 @@ class ErrRule:
     kind: str
     resp: int
     skip: int = 0
+    delay: int = 0
 
     def hits(self, addr, length):
         return overlaps(self.lo, self.hi - self.lo + 1, addr, length)
@@ -397,6 +398,9 @@ class Outcome:
     writes_dst: bool = False
     dst_undefined: bool = False
     result: list = field(default_factory=list)
+    # failing bursts that can end the job, as (rule, status): the status names the one whose
+    # error response arrives first, which the memory's timing decides
+    candidates: list = field(default_factory=list)
 
 
 class ModelError(Exception):
@@ -415,6 +419,7 @@ class Block:
         self.rules = []
         self.choices = {}
         self.status_unknown = set()
+        self.err_addr_unknown = set()
         self.reset()
 
     # registers
@@ -532,6 +537,8 @@ class Block:
             self.tail = (index + 1) % self.ring_size
             self.last_status = outcome.status
             self.last_status_mask = 0xFFFFFFFF
+            if len(outcome.candidates) > 1:
+                self.status_choices(addr, outcome)
             self.last_index = index
             self.perf_jobs += 1
             if outcome.status == DONE:
@@ -539,6 +546,21 @@ class Block:
                     self.irq_status |= IRQ_JOB_DONE
             else:
                 self.irq_status |= IRQ_JOB_ERROR
+
+    def status_choices(self, addr, outcome):
+        """The descriptor ends with the status of one of two failing bursts. Where such a burst
+        starts is free, so ERR_ADDR is left to the script's check against the memory's log."""
+        if len(outcome.candidates) != 2:
+            raise ModelError("a job may have at most two failing bursts that can end it")
+        beats = []
+        for rule, status in outcome.candidates:
+            data = bytearray(self.mem.read_bytes(addr, BEAT_BYTES))
+            data[4:16] = status.to_bytes(4, "little") + rule.lo.to_bytes(8, "little")
+            beats.append(int.from_bytes(data, "little"))
+        self.choices[addr] = beats
+        self.err_addr_unknown.add(addr)
+        first, second = (status for _, status in outcome.candidates)
+        self.last_status_mask = ~(first ^ second) & 0xFFFFFFFF
 
     def queue_fault(self, channel, resp, index, addr):
         self.enable = 0
@@ -623,6 +645,72 @@ class Block:
         """Passes of a four-step job, with the bit-reversal pass of LAYOUT 0."""
         return passes(desc.log_n, self.log_onchip) + (1 if desc.layout == 0 else 0)
 
+    def several_rules_outcome(self, desc, four_step):
+        """A job that meets two or more error rules. The rules that fire in the earliest pass (a
+        resident job reads its whole source before its first write) are the candidates, and
+        the job reports the one whose error response arrives first. Each pass is taken to read
+        every element of its input once and to write every element once."""
+        length = SLOT_BYTES * desc.n
+        sources = [desc.src] + ([desc.src2] if desc.opcode == OP_POINTWISE else [])
+        reads = sources + ([desc.dst] if four_step else [])
+        touching = [r for r in self.rules
+                    if r.kind == "w" and r.hits(desc.dst, length) or r.kind == "r" and any(r.hits(a, length) for a in reads)]
+        if len(touching) < 2:
+            return None
+        if self.chunked(desc):
+            raise ModelError("several error rules on a chunked pointwise job")
+        for rule in touching:
+            if rule.hi - rule.lo >= BEAT_BYTES:
+                raise ModelError("each of several error rules must cover one beat")
+        for source in sources:
+            if not self.mem.is_defined(source, length):
+                raise ModelError("job reads an undefined region at %x" % source)
+            if any(not self.fld.is_canonical(v) for v in self.mem.read_vector(source, desc.n)):
+                raise ModelError("several error rules on a job with a non-canonical element")
+
+        phases = []
+        if four_step:
+            for pass_index in range(self.memory_passes(desc)):
+                phases.append(([desc.src] if pass_index == 0 else [desc.dst], [desc.dst]))
+        else:
+            phases = [(sources, []), ([], [desc.dst])]
+
+        def hits_in(rule, phase):
+            reads, writes = phases[phase]
+            bases = reads if rule.kind == "r" else writes
+            return sum(1 for base in bases if rule.hits(base, length))
+
+        def firing_phase(rule):
+            skip = rule.skip
+            for phase in range(len(phases)):
+                hits = hits_in(rule, phase)
+                if hits > skip:
+                    return phase
+                skip -= hits
+            return None
+
+        fired = {id(rule): firing_phase(rule) for rule in touching}
+        reached = [phase for phase in fired.values() if phase is not None]
+        if not reached:
+            raise ModelError("none of the job's error rules fires")
+        last = min(reached)
+        for rule in touching:
+            earlier_hits = sum(hits_in(rule, phase) for phase in range(last))
+            rule.skip -= min(rule.skip, earlier_hits)
+            if rule.skip and hits_in(rule, last):
+                raise ModelError("a counted rule in the pass that ends the job")
+
+        candidates = []
+        for rule in touching:
+            if fired[id(rule)] == last:
+                channel = 0 if rule.kind == "r" else 1
+                candidates.append((rule, pack_status(AXI_ERROR, channel, rule.resp)))
+        undefined = four_step or last > 0
+        if undefined:
+            self.mem.mark_undefined(desc.dst, length)
+        rule, status = candidates[0]
+        return Outcome(status, rule.lo, dst_undefined=undefined, candidates=candidates)
+
     def counted_rule_outcome(self, desc, four_step):
         """A rule with a skip count lets that many bursts through first. Each pass of a four-step
         job is taken to read every element of its input once and write every element once."""
@@ -667,6 +755,9 @@ class Block:
 
         sources = [desc.src] if transform else [desc.src, desc.src2]
         four_step = self.four_step(desc)
+        several = self.several_rules_outcome(desc, four_step)
+        if several:
+            return several
         counted = self.counted_rule_outcome(desc, four_step)
         if counted:
             return counted

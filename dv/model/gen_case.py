@@ -10,7 +10,10 @@ A case is a JSON object:
              max_log_n (the expected CAPS.MAX_LOG_N, default
              min(24, two-adicity, 3 * log_onchip - 6))
   seed       seed of the source data
-  config     initial memory behaviour [rd_latency, wr_latency, stall_pct, reorder, seed]
+  config     initial memory behaviour [rd_latency, wr_latency, stall_pct, reorder, seed,
+             write_order]; write_order 1 holds each write burst until its response and
+             answers bursts of different AWIDs in a random order, with up to wr_latency
+             cycles added at random
   ring       {"base": hex, "size": n}, programmed before the first step
   irq_enable initial IRQ_ENABLE (default 0)
   enable     set CTRL.ENABLE before the first step (default true)
@@ -41,7 +44,20 @@ A case is a JSON object:
     idle      {"cycles": n}
     config    {"args": [...]}
     err       {"lo": hex or buffer name, "element": i, "hi": hex, "kind": "r" | "w", "resp": 2 | 3,
-              "skip": bursts let through before the first error (four-step jobs only)}
+              "skip": bursts let through before the first error (four-step jobs only),
+              "delay": cycles added to the latency of the error response}; a job that meets
+              two rules reports the one whose error response arrives first, and the script
+              checks its status against the memory's log of error responses ("overtake": true on
+              the job also requires that response to come from a burst requested after another
+              failing one)
+    delay     {"buffer", "element", "length" | "lo", "hi", "kind": "r" | "w", "cycles"}: bursts
+              that touch the range answer that many cycles later
+    delayclear
+    wrorder   {"first": [buffer, element, count], "later": [buffer, element, count]}: no write
+              that touches the later range may be offered while a write that touches the first
+              range waits for its response, and none to the first range may follow one to the
+              later range
+    ordercheck  every order rule held and saw writes on both of its ranges
     watch     {"buffer", "element", "length", "kind": "r" | "w"}: count the bursts
               that touch the range from here on
     waitacc   {"count", "cycles"}: wait until that many bursts have touched it
@@ -91,6 +107,7 @@ OUTCOMES = {
 OPCODES = {"forward": bm.OP_FORWARD, "inverse": bm.OP_INVERSE, "pointwise": bm.OP_POINTWISE, "reserved": bm.OP_RESERVED}
 FULL_MASK = (1 << 512) - 1
 STATUS_BYTES_MASK = ((1 << 96) - 1) << 32
+ERR_ADDR_MASK = ((1 << 64) - 1) << 64
 
 
 class CaseError(Exception):
@@ -130,6 +147,8 @@ class Generator:
         self.next_slot = 0
         self.pending = []
         self.dirty = set()
+        self.log_position = None
+        self.error_checks = []
 
     # output
 
@@ -322,6 +341,7 @@ class Generator:
                 self.preload_beat(base)
         block.choices.pop(addr, None)
         block.status_unknown.discard(addr)
+        block.err_addr_unknown.discard(addr)
         self.used_slots[addr] = index
         return index
 
@@ -339,10 +359,12 @@ class Generator:
             self.dirty.update(name for name, (base, n) in self.buffers.items()
                               if bm.overlaps(base, bm.SLOT_BYTES * n, desc.dst, bm.SLOT_BYTES * desc.n))
         self.check_hazards(self.pending + [index for index, _ in indices])
+        self.log_position = len(self.body) if not self.pending else None
         before = len(block.job_log)
         self.apbw(bm.REG_RING_HEAD, self.next_slot)
         self.pending += [index for index, _ in indices]
         self.check_expectations(indices, block.job_log[before:])
+        self.queue_error_checks(indices, block.job_log[before:])
         if step.get("wait", True):
             self.step_wait({})
 
@@ -377,6 +399,22 @@ class Generator:
             code = by_index[index].status & 0xF
             if code != OUTCOMES[job["expect"]]:
                 raise CaseError("job at slot %d: model gives code %d, case expects %s" % (index, code, job["expect"]))
+
+    def queue_error_checks(self, indices, log):
+        """A job that meets several error rules is checked against the memory's log."""
+        jobs = dict(indices)
+        for index, desc, outcome in log:
+            if not outcome.candidates:
+                continue
+            if self.log_position is None:
+                raise CaseError("job at slot %d meets several error rules with other jobs still queued before it" % index)
+            if self.body[self.log_position] != "errlog":
+                self.body.insert(self.log_position, "errlog")
+            overtake = int(bool(jobs.get(index, {}).get("overtake")))
+            words = ["errfirst", "%x" % self.block.desc_addr(index), overtake, len(outcome.candidates)]
+            for rule, status in outcome.candidates:
+                words += [rule.kind, "%x" % rule.lo, "%x" % rule.hi, "%x" % status]
+            self.error_checks.append(words)
 
     def step_random(self, step):
         """Batches of random jobs over a pool of buffers, redrawn when a job would write what an earlier job of the batch reads."""
@@ -428,6 +466,9 @@ class Generator:
         else:
             self.emit("statwait", block.status_writes, cycles)
             self.emit("poll", "%x" % bm.REG_STATUS, "0", "1", cycles)
+        for words in self.error_checks:
+            self.emit(*words)
+        self.error_checks = []
         self.pending = []
         if step.get("check", True):
             self.step_check({})
@@ -443,7 +484,8 @@ class Generator:
                 value = mem.beats.get(base, 0)
                 if base in block.choices:
                     first, second = block.choices[base]
-                    self.emit("checkany", "%x" % base, beat_hex(FULL_MASK), beat_hex(first), beat_hex(second))
+                    mask = FULL_MASK ^ ERR_ADDR_MASK if base in block.err_addr_unknown else FULL_MASK
+                    self.emit("checkany", "%x" % base, beat_hex(mask), beat_hex(first), beat_hex(second))
                 elif base in block.status_unknown:
                     mask = FULL_MASK ^ STATUS_BYTES_MASK
                     self.emit("check", "%x" % base, beat_hex(value & mask), beat_hex(mask))
@@ -520,8 +562,35 @@ class Generator:
         kind = step["kind"]
         resp = step.get("resp", bm.RESP_SLVERR)
         skip = step.get("skip", 0)
-        self.block.rules.append(bm.ErrRule(lo, hi, kind, resp, skip))
-        self.emit("err", "%x" % lo, "%x" % hi, kind, resp, *([skip] if skip else []))
+        delay = step.get("delay", 0)
+        self.block.rules.append(bm.ErrRule(lo, hi, kind, resp, skip, delay))
+        tail = [skip, delay] if delay else [skip] if skip else []
+        self.emit("err", "%x" % lo, "%x" % hi, kind, resp, *tail)
+
+    def range_of(self, step):
+        if "buffer" in step:
+            base, _ = self.buffers[step["buffer"]]
+            lo = base + bm.SLOT_BYTES * step.get("element", 0)
+        else:
+            lo = hexnum(step["lo"])
+        hi = hexnum(step["hi"]) if "hi" in step else lo + step.get("length", 64) - 1
+        return lo, hi
+
+    def step_delay(self, step):
+        lo, hi = self.range_of(step)
+        self.emit("delay", "%x" % lo, "%x" % hi, step["kind"], step["cycles"])
+
+    def step_wrorder(self, step):
+        ranges = []
+        for name, element, count in (step["first"], step["later"]):
+            base, n = self.buffers[name]
+            if element + count > n:
+                raise CaseError("order range beyond buffer %s" % name)
+            lo = base + bm.SLOT_BYTES * element
+            ranges += [lo, lo + bm.SLOT_BYTES * count - 1]
+        if bm.overlaps(ranges[0], ranges[1] - ranges[0] + 1, ranges[2], ranges[3] - ranges[2] + 1):
+            raise CaseError("the two ranges of an order rule overlap")
+        self.emit("wrorder", *("%x" % value for value in ranges))
 
     def step_watch(self, step):
         base, _ = self.buffers[step["buffer"]]
@@ -570,6 +639,14 @@ class Generator:
         elif op == "errclear":
             self.block.rules = []
             self.emit("errclear")
+        elif op == "delay":
+            self.step_delay(step)
+        elif op == "delayclear":
+            self.emit("delayclear")
+        elif op == "wrorder":
+            self.step_wrorder(step)
+        elif op == "ordercheck":
+            self.emit("ordercheck")
         elif op == "abort":
             self.step_abort(step)
         elif op == "reset":

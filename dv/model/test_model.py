@@ -424,6 +424,56 @@ def test_four_step_errors_on_destination():
         run_one(block, desc)
 
 
+
+def test_two_failing_bursts():
+    # two reads of one resident job: either can end it
+    block, _ = small_block()
+    block.rules += [bm.ErrRule(0x10000, 0x1003F, "r", 2), bm.ErrRule(0x10100, 0x1013F, "r", 3)]
+    desc = bm.Descriptor(opcode=bm.OP_FORWARD, log_n=4, src=0x10000, dst=0x30000,
+                         root=block.fld.to_mont(block.fld.root_of_unity(16)))
+    run_one(block, desc)
+    outcome = block.job_log[-1][2]
+    assert [status for _, status in outcome.candidates] == [bm.pack_status(bm.AXI_ERROR, 0, 2),
+                                                            bm.pack_status(bm.AXI_ERROR, 0, 3)]
+    assert len(block.choices[0x100000]) == 2 and 0x100000 in block.err_addr_unknown
+    assert block.last_status_mask == ~(0x44 ^ 0x64) & 0xFFFFFFFF
+    assert block.mem.is_defined(0x30000, 32 * 16)
+
+    # a resident job reads its whole source before its first write, so the read ends it
+    block, _ = small_block()
+    block.rules += [bm.ErrRule(0x30000, 0x3003F, "w", 3), bm.ErrRule(0x10100, 0x1013F, "r", 2)]
+    assert run_one(block, desc) == (bm.pack_status(bm.AXI_ERROR, 0, 2), 0x10100)
+    assert len(block.job_log[-1][2].candidates) == 1
+
+    # four-step: a read of the column pass ends the job, and a write of the same pass may or may
+    # not be issued first, so a count on it is left undecided
+    block, _ = four_step_block()
+    block.rules += [bm.ErrRule(0x20000, 0x2003F, "w", 3, skip=1), bm.ErrRule(0x10200, 0x1023F, "r", 2)]
+    with pytest.raises(bm.ModelError):
+        run_one(block, four_step_desc(block))
+
+    # four-step: a read of the column pass and a read of the row pass, so the column pass ends it
+    block, _ = four_step_block()
+    block.rules += [bm.ErrRule(0x20000, 0x2003F, "r", 3), bm.ErrRule(0x10200, 0x1023F, "r", 2)]
+    assert run_one(block, four_step_desc(block)) == (bm.pack_status(bm.AXI_ERROR, 0, 2), 0x10200)
+    assert len(block.job_log[-1][2].candidates) == 1
+    assert not block.mem.is_defined(0x20000, 32 * 32)
+
+    # four-step: both in the row pass
+    block, _ = four_step_block()
+    block.rules += [bm.ErrRule(0x20000, 0x2003F, "w", 3, skip=1), bm.ErrRule(0x20200, 0x2023F, "r", 2)]
+    run_one(block, four_step_desc(block))
+    assert [status for _, status in block.job_log[-1][2].candidates] == [bm.pack_status(bm.AXI_ERROR, 1, 3),
+                                                                        bm.pack_status(bm.AXI_ERROR, 0, 2)]
+    assert block.rules[0].skip == 0
+
+    # a non-canonical element with two rules is left undecided
+    block, _ = small_block()
+    block.mem.write_vector(0x10000 + 32 * 3, [block.fld.p])
+    block.rules += [bm.ErrRule(0x10000, 0x1003F, "r", 2), bm.ErrRule(0x10100, 0x1013F, "r", 3)]
+    with pytest.raises(bm.ModelError):
+        run_one(block, desc)
+
 def hazard_case(first_log_n):
     return {"build": {"lanes": 1, "log_onchip": 4, "field_w": 16}, "ring": {"base": "100000", "size": 8},
             "buffers": {"a": {"addr": "200000", "n": 32, "fill": "random"}, "b": {"addr": "201000", "n": 32},
@@ -625,7 +675,7 @@ HEX = re.compile(r"^[0-9a-f]+$")
 DEC = re.compile(r"^[0-9]+$")
 BEAT = re.compile(r"^[0-9a-f]{128}$")
 COMMANDS = {
-    "config": ["dec", "dec", "dec", "bit", "dec"],
+    "config": ["dec", "dec", "dec", "bit", "dec", "bit?"],
     "mem": ["addr", "beat"],
     "apbw": ["hex", "hex32"],
     "apbr": ["hex", "hex32", "hex32"],
@@ -635,7 +685,12 @@ COMMANDS = {
     "idle": ["dec"],
     "check": ["addr", "beat", "beat"],
     "checkany": ["addr", "beat", "beat", "beat"],
-    "err": ["hex", "hex", "kind", "resp", "dec?"],
+    "err": ["hex", "hex", "kind", "resp", "dec?", "dec?"],
+    "delay": ["hex", "hex", "kind", "dec"],
+    "delayclear": [],
+    "wrorder": ["hex", "hex", "hex", "hex"],
+    "ordercheck": [],
+    "errlog": [],
     "watch": ["kind", "hex", "hex"],
     "waitacc": ["dec", "dec"],
     "errclear": [],
@@ -680,15 +735,20 @@ def parse_script(text):
             continue
         assert not ended, "line %d after end" % number
         tokens = line.split(" ")
-        assert tokens[0] in COMMANDS, "line %d: unknown command %s" % (number, tokens[0])
-        kinds = COMMANDS[tokens[0]]
+        assert tokens[0] in COMMANDS or tokens[0] == "errfirst", "line %d: unknown command %s" % (number, tokens[0])
+        if tokens[0] == "errfirst":
+            count = len(tokens[4:]) // 4
+            assert len(tokens) >= 8 and len(tokens) % 4 == 0 and tokens[3] == str(count), "line %d: errfirst" % number
+            kinds = ["addr", "bit", "dec"] + ["kind", "hex", "hex", "hex32"] * count
+        else:
+            kinds = COMMANDS[tokens[0]]
         required = len([kind for kind in kinds if not kind.endswith("?")])
         assert required <= len(tokens) - 1 <= len(kinds), "line %d: %d arguments" % (number, len(tokens) - 1)
         for kind, token in zip(kinds, tokens[1:]):
             assert token_ok(kind.rstrip("?"), token), "line %d: bad %s %s" % (number, kind, token)
         commands += 1
         if tokens[0] in ("apbr", "poll", "irq", "check", "checkany", "statwait", "period", "waitacc", "stallcheck", "apberr",
-                         "rocheck"):
+                         "rocheck", "ordercheck", "errfirst"):
             checks += 1
         if tokens[0] == "end":
             ended = True
@@ -703,8 +763,12 @@ def test_parser_rejects_bad_lines():
     with pytest.raises(AssertionError):
         parse_script("mem 20 " + "0" * 128 + "\n")
     with pytest.raises(AssertionError):
-        parse_script("err 0 3f r 2 1 1\n")
-    assert parse_script("err 0 3f r 2\nerr 0 3f w 3 4\nwatch r 40 7f\nwaitacc 2 100\n") == (4, 1)
+        parse_script("err 0 3f r 2 1 1 1\n")
+    with pytest.raises(AssertionError):
+        parse_script("errfirst 100080 1 2 r 1000 103f 24\n")
+    assert parse_script("err 0 3f r 2\nerr 0 3f w 3 4\nerr 0 3f w 3 0 500\nwatch r 40 7f\nwaitacc 2 100\n") == (5, 1)
+    assert parse_script("config 1 1 0 1 5 1\ndelay 0 3f w 9\nwrorder 0 3f 40 7f\nordercheck\n"
+                        "errfirst 100080 1 2 r 1000 103f 24 w 2000 203f 34\n") == (5, 2)
     assert parse_script("# x\n\napbr 0 424e5401 ffffffff\nend\n") == (2, 1)
 
 

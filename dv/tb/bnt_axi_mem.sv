@@ -45,8 +45,11 @@ module bnt_axi_mem
   int unsigned wr_latency = 1;
   int unsigned stall_pct = 0;
   bit reorder = 1'b0;
+  bit write_order = 1'b0;
   logic [63:0] rng_state = SEED_MIX;
   error_rule_t error_rules[$];
+  delay_rule_t delay_rules[$];
+  order_rule_t order_rules[$];
 
   // contents, one entry per 64-byte beat
   beat_t memory[addr_t];
@@ -70,6 +73,14 @@ module bnt_axi_mem
   read_burst_t read_bursts[$];
   logic [31:0] next_tag;
 
+  // In write order mode a burst's data waits here until its response is given, so bursts of
+  // different IDs reach memory in the order of their responses.
+  write_beat_t held_beats[logic [31:0]][$];
+  logic [31:0] next_write_tag;
+
+  // error responses in the order the block took them
+  error_event_t error_events[$];
+
   // completed status writes and descriptor fetches
   cycle_t status_cycles[$];
   int unsigned status_count;
@@ -85,6 +96,9 @@ module bnt_axi_mem
   id_t bid_r;
   resp_t bresp_r;
   logic bstatus_r;
+  addr_t baddr_r;
+  len_t blen_r;
+  cycle_t bissued_r;
   logic rvalid_r;
   id_t rid_r;
   beat_t rdata_r;
@@ -119,11 +133,13 @@ module bnt_axi_mem
 
   // script interface
   function automatic void configure(int unsigned read_latency, int unsigned write_latency,
-                                    int unsigned stall_percent, bit reorder_ids, int unsigned seed);
+                                    int unsigned stall_percent, bit reorder_ids, int unsigned seed,
+                                    bit write_order_ids = 1'b0);
     rd_latency = read_latency;
     wr_latency = write_latency;
     stall_pct = stall_percent;
     reorder = reorder_ids;
+    write_order = write_order_ids;
     rng_state = {32'h0, seed} ^ SEED_MIX;
   endfunction
 
@@ -167,10 +183,29 @@ module bnt_axi_mem
     return load(addr >> BEAT_SHIFT);
   endfunction
 
-  // the rule answers OKAY to the first skip bursts that touch it
+  // the rule answers OKAY to the first skip bursts that touch it, and holds its error response
+  // back by delay cycles
   function automatic void add_error(addr_t lo, addr_t hi, bit write, resp_t resp,
-                                    int unsigned skip = 0);
-    error_rules.push_back('{lo: lo, hi: hi, write: write, resp: resp, skip: skip});
+                                    int unsigned skip = 0, int unsigned delay = 0);
+    error_rules.push_back('{lo: lo, hi: hi, write: write, resp: resp, skip: skip, delay: delay});
+  endfunction
+
+  function automatic void add_delay(addr_t lo, addr_t hi, bit write, int unsigned cycles);
+    delay_rules.push_back('{lo: lo, hi: hi, write: write, cycles: cycles});
+  endfunction
+
+  function automatic void clear_delays();
+    delay_rules.delete();
+  endfunction
+
+  function automatic void add_order(addr_t first_lo, addr_t first_hi, addr_t later_lo,
+                                    addr_t later_hi);
+    order_rules.push_back('{first_lo: first_lo, first_hi: first_hi, later_lo: later_lo,
+                          later_hi: later_hi, default: '0});
+  endfunction
+
+  function automatic void clear_error_events();
+    error_events.delete();
   endfunction
 
   function automatic void watch(addr_t lo, addr_t hi, bit write);
@@ -204,17 +239,33 @@ module bnt_axi_mem
     return (random_word() % PERCENT) < stall_pct;
   endfunction
 
-  function automatic resp_t burst_resp(addr_t addr, len_t len, bit write);
+  function automatic resp_t burst_resp(addr_t addr, len_t len, bit write,
+                                       output int unsigned delay);
     resp_t resp = AXI_RESP_OKAY;
+    delay = 0;
     foreach (error_rules[i]) begin
       if (error_rules[i].write == write && touches(
               addr, len, error_rules[i].lo, error_rules[i].hi
           )) begin
         if (error_rules[i].skip > 0) error_rules[i].skip = error_rules[i].skip - 1;
-        else if (resp == AXI_RESP_OKAY) resp = error_rules[i].resp;
+        else if (resp == AXI_RESP_OKAY) begin
+          resp  = error_rules[i].resp;
+          delay = error_rules[i].delay;
+        end
       end
     end
     return resp;
+  endfunction
+
+  function automatic int unsigned burst_delay(addr_t addr, len_t len, bit write);
+    int unsigned cycles = 0;
+    foreach (delay_rules[i]) begin
+      if (delay_rules[i].write == write && touches(addr, len, delay_rules[i].lo, delay_rules[i].hi)
+          && delay_rules[i].cycles > cycles) begin
+        cycles = delay_rules[i].cycles;
+      end
+    end
+    return cycles;
   endfunction
 
   function automatic cycle_t due_cycle(int unsigned latency);
@@ -244,7 +295,7 @@ module bnt_axi_mem
   function automatic int pick_write_resp();
     int candidates[$];
     foreach (write_resps[i]) begin
-      if (!reorder && i > 0) break;
+      if (!reorder && !write_order && i > 0) break;
       if (write_resps[i].due <= i_cycle && oldest_of_id(i, 1'b1)) candidates.push_back(i);
     end
     if (candidates.size() == 0) return -1;
@@ -257,36 +308,111 @@ module bnt_axi_mem
     return value;
   endfunction
 
+  function automatic void apply_beat(addr_t index, write_beat_t beat);
+    beat_t merged = load(index);
+    if (beat.strb == STRB_ALL) merged = beat.data;
+    else begin
+      for (int b = 0; b < AXI_STRB_W; b++) begin
+        if (beat.strb[b]) merged[b*8+:8] = beat.data[b*8+:8];
+      end
+    end
+    store(index, merged);
+  endfunction
+
   // W beats are taken in AW order once the whole burst is here, in either order of arrival
   task automatic commit_writes();
     while (write_addrs.size() > 0 && write_beats.size() > int'(write_addrs[0].len)) begin
       write_addr_t burst = write_addrs.pop_front();
       logic status = 1'b0;
+      int unsigned latency = wr_latency + burst.delay;
       for (int k = 0; k <= int'(burst.len); k++) begin
         write_beat_t beat = write_beats.pop_front();
         addr_t index = (burst.addr >> BEAT_SHIFT) + addr_t'(k);
         if (beat.last != (k == int'(burst.len))) wlast_error_r <= 1'b1;
         if (burst.len == 0 && beat.strb == STRB_STATUS) status = 1'b1;
-        if (burst.resp == AXI_RESP_OKAY) begin
-          beat_t merged = load(index);
-          if (beat.strb == STRB_ALL) merged = beat.data;
-          else begin
-            for (int b = 0; b < AXI_STRB_W; b++) begin
-              if (beat.strb[b]) merged[b*8+:8] = beat.data[b*8+:8];
-            end
-          end
-          store(index, merged);
-        end
+        if (burst.resp != AXI_RESP_OKAY) continue;
+        if (write_order) held_beats[next_write_tag].push_back(beat);
+        else apply_beat(index, beat);
       end
       if (status && burst.addr[DESC_SHIFT-1:0] != '0) status_addr_error_r <= 1'b1;
-      write_resps.push_back('{id: burst.id, resp: burst.resp, status: status,
-                            due: due_cycle(wr_latency)});
+      if (write_order) latency += random_word() % (wr_latency + 1);
+      write_resps.push_back('{id: burst.id, addr: burst.addr, len: burst.len, resp: burst.resp,
+                            status: status, due: due_cycle(latency), issued: burst.issued,
+                            tag: next_write_tag});
+      next_write_tag = next_write_tag + 1;
     end
+  endtask
+
+  // held data reaches memory when its response is given
+  function automatic void release_write(write_resp_t burst);
+    write_beat_t beats[$];
+    if (!held_beats.exists(burst.tag)) return;
+    beats = held_beats[burst.tag];
+    foreach (beats[k]) apply_beat((burst.addr >> BEAT_SHIFT) + addr_t'(k), beats[k]);
+    held_beats.delete(burst.tag);
+  endfunction
+
+  // write ordering between ranges, checked while the write address is offered
+  function automatic void track_orders();
+    if (b_hs) begin
+      foreach (order_rules[i]) begin
+        if (touches(baddr_r, blen_r, order_rules[i].first_lo, order_rules[i].first_hi)) begin
+          order_rules[i].first_open = order_rules[i].first_open - 1;
+          order_rules[i].first_done = i_cycle;
+        end
+      end
+    end
+    if (i_axi_awvalid) begin
+      foreach (order_rules[i]) begin
+        bit first = touches(i_axi_awaddr, i_axi_awlen, order_rules[i].first_lo,
+                            order_rules[i].first_hi);
+        bit later = touches(i_axi_awaddr, i_axi_awlen, order_rules[i].later_lo,
+                            order_rules[i].later_hi);
+        if (later && order_rules[i].first_open > 0 || first && order_rules[i].later_writes > 0) begin
+          if (order_rules[i].violations == 0) begin
+            $display("axi: write %h len %0d at cycle %0d breaks the order of %h and %h",
+                     i_axi_awaddr, i_axi_awlen, i_cycle, order_rules[i].first_lo,
+                     order_rules[i].later_lo);
+          end
+          order_rules[i].violations = order_rules[i].violations + 1;
+        end
+        if (aw_hs && first) begin
+          order_rules[i].first_writes = order_rules[i].first_writes + 1;
+          order_rules[i].first_open   = order_rules[i].first_open + 1;
+        end
+        if (aw_hs && later) begin
+          if (order_rules[i].later_writes == 0) order_rules[i].later_start = i_cycle;
+          order_rules[i].later_writes = order_rules[i].later_writes + 1;
+        end
+      end
+    end
+  endfunction
+
+  task automatic accept_write_addr();
+    int unsigned error_delay;
+    resp_t resp = burst_resp(i_axi_awaddr, i_axi_awlen, 1'b1, error_delay);
+    write_addrs.push_back('{id: i_axi_awid, addr: i_axi_awaddr, len: i_axi_awlen, resp: resp,
+                          issued: i_cycle,
+                          delay: error_delay + burst_delay(i_axi_awaddr, i_axi_awlen, 1'b1)});
+  endtask
+
+  task automatic accept_read_addr();
+    int unsigned error_delay;
+    resp_t resp = burst_resp(i_axi_araddr, i_axi_arlen, 1'b0, error_delay);
+    int unsigned latency = rd_latency + error_delay + burst_delay(i_axi_araddr, i_axi_arlen, 1'b0);
+    read_bursts.push_back('{id: i_axi_arid, addr: i_axi_araddr, len: i_axi_arlen, resp: resp,
+                          tag: next_tag, due: due_cycle(latency), issued: i_cycle, beat: '0});
+    next_tag = next_tag + 1;
   endtask
 
   task automatic retire_read_beat();
     foreach (read_bursts[i]) begin
       if (read_bursts[i].tag == rtag_r) begin
+        if (read_bursts[i].beat == '0 && read_bursts[i].resp != AXI_RESP_OKAY) begin
+          error_events.push_back('{arrived: i_cycle, issued: read_bursts[i].issued, write: 1'b0,
+                                 addr: read_bursts[i].addr, len: read_bursts[i].len,
+                                 resp: read_bursts[i].resp});
+        end
         if (read_bursts[i].beat == {1'b0, read_bursts[i].len}) read_bursts.delete(i);
         else read_bursts[i].beat = read_bursts[i].beat + 1;
         return;
@@ -317,6 +443,10 @@ module bnt_axi_mem
       bid_r <= write_resps[position].id;
       bresp_r <= write_resps[position].resp;
       bstatus_r <= write_resps[position].status;
+      baddr_r <= write_resps[position].addr;
+      blen_r <= write_resps[position].len;
+      bissued_r <= write_resps[position].issued;
+      release_write(write_resps[position]);
       write_resps.delete(position);
     end
   endtask
@@ -331,10 +461,13 @@ module bnt_axi_mem
       write_beats.delete();
       write_resps.delete();
       read_bursts.delete();
+      held_beats.delete();
       status_cycles.delete();
       status_count = 0;
       fetch_cycles.delete();
       next_tag = '0;
+      next_write_tag = '0;
+      foreach (order_rules[i]) order_rules[i].first_open = '0;
       awready_r <= 1'b0;
       wready_r <= 1'b0;
       arready_r <= 1'b0;
@@ -343,6 +476,9 @@ module bnt_axi_mem
       bid_r <= '0;
       bresp_r <= '0;
       bstatus_r <= 1'b0;
+      baddr_r <= '0;
+      blen_r <= '0;
+      bissued_r <= '0;
       rid_r <= '0;
       rdata_r <= '0;
       rresp_r <= '0;
@@ -354,10 +490,8 @@ module bnt_axi_mem
       if (aw_hs && watch_write && touches(i_axi_awaddr, i_axi_awlen, watch_lo, watch_hi)) begin
         watch_hits = watch_hits + 1;
       end
-      if (aw_hs) begin
-        write_addrs.push_back('{id: i_axi_awid, addr: i_axi_awaddr, len: i_axi_awlen,
-                              resp: burst_resp(i_axi_awaddr, i_axi_awlen, 1'b1)});
-      end
+      track_orders();
+      if (aw_hs) accept_write_addr();
       if (w_hs) begin
         write_beats.push_back('{data: i_axi_wdata, strb: i_axi_wstrb, last: i_axi_wlast});
       end
@@ -365,6 +499,10 @@ module bnt_axi_mem
 
       // write response
       if (b_hs) begin
+        if (bresp_r != AXI_RESP_OKAY) begin
+          error_events.push_back('{arrived: i_cycle, issued: bissued_r, write: 1'b1,
+                                 addr: baddr_r, len: blen_r, resp: bresp_r});
+        end
         if (bstatus_r) begin
           status_cycles.push_back(i_cycle);
           status_count = status_count + 1;
@@ -377,12 +515,7 @@ module bnt_axi_mem
         watch_hits = watch_hits + 1;
       end
       if (ar_hs && i_axi_arid == DESC_FETCH_ID) fetch_cycles.push_back(i_cycle);
-      if (ar_hs) begin
-        read_bursts.push_back('{id: i_axi_arid, addr: i_axi_araddr, len: i_axi_arlen,
-                              resp: burst_resp(i_axi_araddr, i_axi_arlen, 1'b0), tag: next_tag,
-                              due: due_cycle(rd_latency), beat: '0});
-        next_tag = next_tag + 1;
-      end
+      if (ar_hs) accept_read_addr();
 
       // read data
       if (r_hs) retire_read_beat();

@@ -56,14 +56,17 @@ package bnt_tb_pkg;
     resp_t  resp;
     logic [31:0] tag;
     cycle_t due;
+    cycle_t issued;
     logic [AXI_LEN_W:0] beat;
   } read_burst_t;
 
   typedef struct packed {
-    id_t   id;
-    addr_t addr;
-    len_t  len;
-    resp_t resp;
+    id_t    id;
+    addr_t  addr;
+    len_t   len;
+    resp_t  resp;
+    cycle_t issued;
+    logic [31:0] delay;
   } write_addr_t;
 
   typedef struct packed {
@@ -74,9 +77,13 @@ package bnt_tb_pkg;
 
   typedef struct packed {
     id_t    id;
+    addr_t  addr;
+    len_t   len;
     resp_t  resp;
     logic   status;
     cycle_t due;
+    cycle_t issued;
+    logic [31:0] tag;
   } write_resp_t;
 
   typedef struct packed {
@@ -85,7 +92,40 @@ package bnt_tb_pkg;
     logic write;
     resp_t resp;
     logic [31:0] skip;
+    logic [31:0] delay;
   } error_rule_t;
+
+  typedef struct packed {
+    addr_t lo;
+    addr_t hi;
+    logic write;
+    logic [31:0] cycles;
+  } delay_rule_t;
+
+  // an error response as the block took it
+  typedef struct packed {
+    cycle_t arrived;
+    cycle_t issued;
+    logic   write;
+    addr_t  addr;
+    len_t   len;
+    resp_t  resp;
+  } error_event_t;
+
+  // writes that touch the first range must all have their responses before the first write
+  // that touches the second range is issued
+  typedef struct packed {
+    addr_t first_lo;
+    addr_t first_hi;
+    addr_t later_lo;
+    addr_t later_hi;
+    logic [31:0] first_writes;
+    logic [31:0] first_open;
+    logic [31:0] later_writes;
+    logic [31:0] violations;
+    cycle_t first_done;
+    cycle_t later_start;
+  } order_rule_t;
 
   typedef struct packed {
     addr_t first;

@@ -521,6 +521,94 @@ module tb_top #(
     return addr[BEAT_SHIFT-1:0] == '0;
   endfunction
 
+  // write ordering rules, each written to on both sides and never broken
+  function automatic void check_orders();
+    if (u_mem.order_rules.size() == 0) fail_check("ordercheck: no order rule set");
+    foreach (u_mem.order_rules[i]) begin
+      order_rule_t rule = u_mem.order_rules[i];
+      $display(
+          "show order_%h_%h first %0d writes, last response %0d, later %0d writes, first at %0d, violations %0d",
+          rule.first_lo, rule.later_lo, rule.first_writes, rule.first_done, rule.later_writes,
+          rule.later_start, rule.violations);
+      if (rule.violations != 0)
+        fail_check($sformatf(
+                   "ordercheck: %0d cycles with a write to %h offered before the writes to %h had their responses",
+                   rule.violations,
+                   rule.later_lo,
+                   rule.first_lo
+                   ));
+      else if (rule.first_writes == 0 || rule.later_writes == 0)
+        fail_check($sformatf(
+                   "ordercheck: %0d writes to %h and %0d to %h, so the order was not exercised",
+                   rule.first_writes,
+                   rule.first_lo,
+                   rule.later_writes,
+                   rule.later_lo
+                   ));
+      else pass_check();
+    end
+    u_mem.order_rules.delete();
+  endfunction
+
+  // The status of a job with several failing bursts names the burst whose error response the
+  // block took first. The memory's log gives that burst, and the model gives the status word
+  // expected for each failing range.
+  function automatic void check_first_error(addr_t desc, bit overtake, const ref bit writes[$],
+                                            const ref addr_t lows[$], const ref addr_t highs[$],
+                                            const ref logic [31:0] statuses[$]);
+    int first = -1;
+    int matched = -1;
+    int earlier = 0;
+    int seen = 0;
+    beat_t beat = u_mem.peek(desc);
+    logic [31:0] status = beat[63:32];
+    addr_t err_addr = beat[127:64];
+
+    foreach (u_mem.error_events[i]) begin
+      error_event_t event_entry = u_mem.error_events[i];
+      foreach (lows[c]) begin
+        if (event_entry.write == writes[c] && u_mem.touches(
+                event_entry.addr, event_entry.len, lows[c], highs[c]
+            )) begin
+          $display("show error_response %s %h len %0d resp %0d issued %0d arrived %0d",
+                   event_entry.write ? "write" : "read", event_entry.addr, event_entry.len,
+                   event_entry.resp, event_entry.issued, event_entry.arrived);
+          seen++;
+          if (first < 0) begin
+            first   = i;
+            matched = c;
+          end else if (event_entry.issued < u_mem.error_events[first].issued) begin
+            earlier++;
+          end
+          break;
+        end
+      end
+    end
+
+    if (first < 0) begin
+      fail_check($sformatf("errfirst %h: no error response on the job's failing ranges", desc));
+      return;
+    end
+    if (status === statuses[matched] && err_addr === u_mem.error_events[first].addr) pass_check();
+    else
+      fail_check($sformatf(
+                 "errfirst %h: expected status %h ERR_ADDR %h (first error response) seen %h %h",
+                 desc,
+                 statuses[matched],
+                 u_mem.error_events[first].addr,
+                 status,
+                 err_addr
+                 ));
+    if (!overtake) return;
+    if (earlier > 0) pass_check();
+    else
+      fail_check($sformatf(
+                 "errfirst %h: %0d error responses, none requested before the first to arrive",
+                 desc,
+                 seen
+                 ));
+  endfunction
+
   // script parsing
   function automatic string tokens_text(const ref string tokens[$]);
     string text = "";
@@ -571,7 +659,7 @@ module tb_top #(
     string tokens[$];
     string command;
     bit ok;
-    beat_t hex[4];
+    beat_t hex[5];
     longint unsigned number[5];
     logic [APB_DATA_W-1:0] value;
 
@@ -582,7 +670,8 @@ module tb_top #(
 
     case (command)
       "config": begin
-        ok = tokens.size() == 6;
+        hex[1] = '0;
+        ok = tokens.size() == 6 || tokens.size() == 7 && parse_hex(tokens[6], 1, hex[1]);
         for (int i = 0; i < 5 && ok; i++) begin
           if (i == 3) ok = parse_hex(tokens[i+1], 1, hex[0]);
           else ok = parse_dec(tokens[i+1], number[i]);
@@ -590,7 +679,7 @@ module tb_top #(
         if (!ok || number[2] > 100) fail_check({"bad line: ", tokens_text(tokens)});
         else
           u_mem.configure(int'(number[0]), int'(number[1]), int'(number[2]), hex[0][0],
-                          int'(number[4]));
+                          int'(number[4]), hex[1][0]);
       end
 
       "mem": begin
@@ -662,15 +751,72 @@ module tb_top #(
 
       "err": begin
         number[0] = 0;
-        ok = (tokens.size() == 5 || tokens.size() == 6) &&
+        number[1] = 0;
+        ok = tokens.size() >= 5 && tokens.size() <= 7 &&
             parse_hex(tokens[1], AXI_ADDR_W, hex[0]) && parse_hex(tokens[2], AXI_ADDR_W, hex[1]) &&
             (tokens[3] == "r" || tokens[3] == "w") && parse_hex(tokens[4], AXI_RESP_W, hex[2]) &&
             (resp_t'(hex[2]) == AXI_RESP_SLVERR || resp_t'(hex[2]) == AXI_RESP_DECERR) &&
-            (tokens.size() == 5 || parse_dec(tokens[5], number[0]));
+            (tokens.size() < 6 || parse_dec(tokens[5], number[0])) &&
+            (tokens.size() < 7 || parse_dec(tokens[6], number[1]));
         if (!ok) fail_check({"bad line: ", tokens_text(tokens)});
         else
           u_mem.add_error(addr_t'(hex[0]), addr_t'(hex[1]), tokens[3] == "w", resp_t'(hex[2]),
-                          int'(number[0]));
+                          int'(number[0]), int'(number[1]));
+      end
+
+      "delay": begin
+        ok = tokens.size() == 5 && parse_hex(tokens[1], AXI_ADDR_W, hex[0]) &&
+            parse_hex(tokens[2], AXI_ADDR_W, hex[1]) && (tokens[3] == "r" || tokens[3] == "w") &&
+            parse_dec(tokens[4], number[0]);
+        if (!ok) fail_check({"bad line: ", tokens_text(tokens)});
+        else
+          u_mem.add_delay(addr_t'(hex[0]), addr_t'(hex[1]), tokens[3] == "w", int'(number[0]));
+      end
+
+      "delayclear": begin
+        if (tokens.size() != 1) fail_check({"bad line: ", tokens_text(tokens)});
+        else u_mem.clear_delays();
+      end
+
+      "wrorder": begin
+        ok = tokens.size() == 5;
+        for (int i = 0; i < 4 && ok; i++) ok = parse_hex(tokens[i+1], AXI_ADDR_W, hex[i]);
+        if (!ok) fail_check({"bad line: ", tokens_text(tokens)});
+        else
+          u_mem.add_order(addr_t'(hex[0]), addr_t'(hex[1]), addr_t'(hex[2]), addr_t'(hex[3]));
+      end
+
+      "ordercheck": begin
+        if (tokens.size() != 1) fail_check({"bad line: ", tokens_text(tokens)});
+        else check_orders();
+      end
+
+      "errlog": begin
+        if (tokens.size() != 1) fail_check({"bad line: ", tokens_text(tokens)});
+        else u_mem.clear_error_events();
+      end
+
+      "errfirst": begin
+        bit writes[$];
+        addr_t lows[$];
+        addr_t highs[$];
+        logic [31:0] statuses[$];
+        ok = tokens.size() >= 8 && (tokens.size() - 4) % 4 == 0 &&
+            parse_hex(tokens[1], AXI_ADDR_W, hex[0]) && aligned(addr_t'(hex[0])) &&
+            parse_hex(tokens[2], 1, hex[1]) && parse_dec(tokens[3], number[0]) &&
+            number[0] == longint'((tokens.size() - 4) / 4);
+        for (int i = 4; i + 3 < tokens.size() && ok; i += 4) begin
+          ok = (tokens[i] == "r" || tokens[i] == "w") &&
+              parse_hex(tokens[i+1], AXI_ADDR_W, hex[2]) &&
+              parse_hex(tokens[i+2], AXI_ADDR_W, hex[3]) &&
+              parse_hex(tokens[i+3], APB_DATA_W, hex[4]);
+          writes.push_back(tokens[i] == "w");
+          lows.push_back(addr_t'(hex[2]));
+          highs.push_back(addr_t'(hex[3]));
+          statuses.push_back(32'(hex[4]));
+        end
+        if (!ok) fail_check({"bad line: ", tokens_text(tokens)});
+        else check_first_error(addr_t'(hex[0]), hex[1][0], writes, lows, highs, statuses);
       end
 
       "watch": begin
