@@ -29,7 +29,10 @@ A case is a JSON object:
   expect_equal  pairs of buffers the model must leave equal (a check of the case)
   steps      list of objects with key "op":
     jobs      {"jobs": [job, ...], "wait": true}: write the descriptors at the
-              next ring slots and RING_HEAD, then wait and check
+              next ring slots and RING_HEAD, then wait and check; when no job was
+              queued before and the step waits, two jobs with overlapping
+              destinations that both complete with DONE get a write order rule
+              (the script command wrorder) on the parts that only each of them writes
     wait      wait for the queue to drain, then check memory and registers
     random    {"pool": [buffer, ...], "batches", "batch", "seed", "max_log_n",
               "bad_root_rate"}: batches of random jobs over the pool, of
@@ -53,11 +56,6 @@ A case is a JSON object:
     delay     {"buffer", "element", "length" | "lo", "hi", "kind": "r" | "w", "cycles"}: bursts
               that touch the range answer that many cycles later
     delayclear
-    wrorder   {"first": [buffer, element, count], "later": [buffer, element, count]}: no write
-              that touches the later range may be offered while a write that touches the first
-              range waits for its response, and none to the first range may follow one to the
-              later range
-    ordercheck  every order rule held and saw writes on both of its ranges
     watch     {"buffer", "element", "length", "kind": "r" | "w"}: count the bursts
               that touch the range from here on
     waitacc   {"count", "cycles"}: wait until that many bursts have touched it
@@ -149,6 +147,7 @@ class Generator:
         self.dirty = set()
         self.log_position = None
         self.error_checks = []
+        self.order_check = False
 
     # output
 
@@ -365,8 +364,32 @@ class Generator:
         self.pending += [index for index, _ in indices]
         self.check_expectations(indices, block.job_log[before:])
         self.queue_error_checks(indices, block.job_log[before:])
+        if step.get("wait", True) and self.log_position is not None:
+            self.order_rules(block.job_log[before:])
         if step.get("wait", True):
             self.step_wait({})
+
+    def order_rules(self, log):
+        """A write order rule for every two jobs of one step whose destinations overlap and which
+        both complete with DONE. Each rule takes the largest part of either destination that no
+        other job of the step writes, so every write to it belongs to that job."""
+        block = self.block
+        spans = [(index, desc.dst, desc.dst + bm.SLOT_BYTES * desc.n) for index, desc, _ in log]
+        done = [(index, desc) for index, desc, outcome in log
+                if outcome.status == bm.DONE and not block.runs_alone(desc)]
+        lines = []
+        for position, (first, first_desc) in enumerate(done):
+            for later, later_desc in done[position + 1 :]:
+                if not bm.overlaps(first_desc.dst, bm.SLOT_BYTES * first_desc.n, later_desc.dst,
+                                   bm.SLOT_BYTES * later_desc.n):
+                    continue
+                own_first = own_part(first, spans)
+                own_later = own_part(later, spans)
+                if own_first and own_later:
+                    lines.append("wrorder %x %x %x %x" % (own_first[0], own_first[1] - 1, own_later[0], own_later[1] - 1))
+        self.body[self.log_position : self.log_position] = lines
+        if lines:
+            self.order_check = True
 
     def check_hazards(self, indices):
         """Reject a later job writing what an earlier job in flight reads. A four-step job or a
@@ -469,6 +492,9 @@ class Generator:
         for words in self.error_checks:
             self.emit(*words)
         self.error_checks = []
+        if self.order_check:
+            self.emit("ordercheck")
+            self.order_check = False
         self.pending = []
         if step.get("check", True):
             self.step_check({})
@@ -580,18 +606,6 @@ class Generator:
         lo, hi = self.range_of(step)
         self.emit("delay", "%x" % lo, "%x" % hi, step["kind"], step["cycles"])
 
-    def step_wrorder(self, step):
-        ranges = []
-        for name, element, count in (step["first"], step["later"]):
-            base, n = self.buffers[name]
-            if element + count > n:
-                raise CaseError("order range beyond buffer %s" % name)
-            lo = base + bm.SLOT_BYTES * element
-            ranges += [lo, lo + bm.SLOT_BYTES * count - 1]
-        if bm.overlaps(ranges[0], ranges[1] - ranges[0] + 1, ranges[2], ranges[3] - ranges[2] + 1):
-            raise CaseError("the two ranges of an order rule overlap")
-        self.emit("wrorder", *("%x" % value for value in ranges))
-
     def step_watch(self, step):
         base, _ = self.buffers[step["buffer"]]
         lo = base + bm.SLOT_BYTES * step.get("element", 0)
@@ -643,10 +657,6 @@ class Generator:
             self.step_delay(step)
         elif op == "delayclear":
             self.emit("delayclear")
-        elif op == "wrorder":
-            self.step_wrorder(step)
-        elif op == "ordercheck":
-            self.emit("ordercheck")
         elif op == "abort":
             self.step_abort(step)
         elif op == "reset":
@@ -719,6 +729,17 @@ class Generator:
         if "description" in self.case:
             head.append("# " + self.case["description"])
         return "\n".join(head + self.preload + self.body) + "\n"
+
+
+def own_part(index, spans):
+    """The longest run of a job's destination that no other job of the list writes."""
+    pieces = [(lo, hi) for other, lo, hi in spans if other == index]
+    for other, lo, hi in spans:
+        if other == index:
+            continue
+        pieces = [piece for start, end in pieces
+                  for piece in ((start, min(end, lo)), (max(start, hi), end)) if piece[0] < piece[1]]
+    return max(pieces, key=lambda piece: piece[1] - piece[0]) if pieces else None
 
 
 def case_names(folder):

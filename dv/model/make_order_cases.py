@@ -66,7 +66,6 @@ def overtake_case():
         "g": buf(0x216000, 64),
     }
     steps = [
-        {"op": "wrorder", "first": ["d", 0, 48], "later": ["d", 64, 16]},
         {"op": "delay", "buffer": "d", "element": 0, "length": 48 * 32, "kind": "w", "cycles": 3000},
         {"op": "jobs", "comment": "partly shared destination and source, then a job reading both results", "jobs": [
             {"type": "forward", "log_n": 6, "src": "sa", "dst": "d", "expect": "DONE"},
@@ -74,9 +73,7 @@ def overtake_case():
              "dst": "d", "dst_offset": 48 * 32, "expect": "DONE"},
             {"type": "inverse", "log_n": 6, "src": "d", "dst": "e", "expect": "DONE"},
         ]},
-        {"op": "ordercheck"},
         {"op": "delayclear"},
-        {"op": "wrorder", "first": ["f", 48, 16], "later": ["f", 16, 16]},
         {"op": "delay", "buffer": "f", "element": 48, "length": 16 * 32, "kind": "w", "cycles": 2500},
         {"op": "jobs", "comment": "one source, the later destination below the earlier one", "jobs": [
             {"type": "inverse", "log_n": 5, "src": "sc", "dst": "f", "dst_offset": 32 * 32, "expect": "DONE"},
@@ -84,7 +81,6 @@ def overtake_case():
              "expect": "DONE"},
             {"type": "pointwise", "log_n": 6, "src": "f", "src2": "sa", "dst": "g", "expect": "DONE"},
         ]},
-        {"op": "ordercheck"},
     ]
     write("dst_overtake" + SUFFIX, {
         "description": "two jobs in flight with partly shared destinations and sources, the earlier "

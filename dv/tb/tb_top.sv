@@ -532,10 +532,10 @@ module tb_top #(
           rule.later_start, rule.violations);
       if (rule.violations != 0)
         fail_check($sformatf(
-                   "ordercheck: %0d cycles with a write to %h offered before the writes to %h had their responses",
+                   "ordercheck: %0d cycles with a write out of order between %h (first) and %h (later)",
                    rule.violations,
-                   rule.later_lo,
-                   rule.first_lo
+                   rule.first_lo,
+                   rule.later_lo
                    ));
       else if (rule.first_writes == 0 || rule.later_writes == 0)
         fail_check($sformatf(
