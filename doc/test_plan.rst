@@ -202,10 +202,63 @@ Section names refer to the interface specification.
      - Performance
      - ``fs_perf_2p20`` (at a field width of 32 bits), ``make
        test-long-2p20-w256``
+   * - The ordering cases with every write held until its response and
+       write responses of different IDs returned in a random order
+     - Ordering between jobs, Memory traffic
+     - ``same_dst_order_wreorder``, ``mixed_stream_wreorder``,
+       ``write_error_chain_wreorder``, ``overlap_in_job_wreorder``,
+       ``append_while_busy_wreorder``, ``fs_ordering_wreorder``
+   * - Two jobs in flight with partly shared destinations and sources,
+       the earlier job's writes answered 2,500 to 3,000 cycles late, and
+       no write of the later job offered before those responses
+     - Ordering between jobs
+     - ``dst_overtake_wreorder``
+   * - Two failing bursts in one job, the first error response coming
+       from the burst requested second: two reads, and a read and a write,
+       in the column pass and in the row pass of a two-pass job, two reads
+       of a resident job, one read in each source of a resident pointwise
+       job, and a read and a write of a resident job (the read ends it)
+     - Job outcomes
+     - ``fse_two_err_col_reads``, ``fse_two_err_col_read_write``,
+       ``fse_two_err_row_reads``, ``fse_two_err_row_read_write``,
+       ``two_err_reads``, ``two_err_pointwise``, ``two_err_read_write``
 
 Every case sets the memory's read and write latency, its stall rate and
 reordering across IDs on its first script line, so backpressure and
 out-of-order responses are present in all of them.
+
+Memory timing and ordering checks
+---------------------------------
+
+The memory normally writes a burst's data when its last beat arrives and
+answers it later. In write order mode (the sixth value of a config line)
+the data is held until the response is given, so a read issued before that
+response sees the old data. Responses of different AWIDs are then given in
+a random order, each with up to the write latency added at random, and
+responses of one AWID stay in order.
+
+A delay rule adds latency to every burst that touches its range, and an
+error rule can hold its error response back by a number of cycles. A write
+order rule names a first and a later range. Every cycle in which the block
+offers a write that touches the later range while a write to the first range
+waits for its response, or a write to the first range after one to the later
+range, is counted as a violation. The rule fails when it has a violation or
+when either range was never written. The model makes a rule for every two
+jobs of one step whose destinations overlap and which both complete with
+DONE. Its ranges are the longest parts of the two destinations that no other
+job of the step writes, so every write to them belongs to a known job. A
+step that does not wait, or that is queued while earlier jobs are still
+pending, gets no rules.
+
+The memory logs every error response with the cycle of its request and the
+cycle in which the block took it. A job that meets two error rules is checked
+against that log: the status word must be the one the model gives for the
+rule whose error response arrived first, and ``ERR_ADDR`` must be the start
+address of that burst as logged. The check also fails when the first
+response to arrive came from the first failing burst requested, because the
+case would then not separate the two orders. The model raises an error for
+a job whose outcome would depend on timing that the log does not record,
+such as a counted rule in the pass that the error ends.
 
 Cover points
 ------------
@@ -495,10 +548,28 @@ Gaps
   ``LOG_ONCHIP`` 10 to 12.
 - The error cases aim a bus error at one pass by counting the beats that
   come before it, which assumes that every pass moves every element once.
-- No case checks that the sequencer keeps the writes of two jobs to one
-  destination in order. A copy of the design without that check passed
-  ``same_dst_order``, ``mixed_stream`` and ``write_error_chain``, because
-  the testbench memory applies writes in the order of their data beats.
+- The block issues every data write with AWID 0 and every status write with
+  AWID 1 (seen at the ports), and the write order mode keeps writes of one
+  ID in order, so it cannot apply the data writes of two jobs out of order.
+  By that reasoning the ``*_wreorder`` cases can show a missing wait where
+  it lets a read see old data, but not where it lets the writes of two jobs
+  to one destination pass each other. The write order rules check the rule
+  for shared destinations at the ports, but only ``dst_overtake_wreorder``
+  (two pairs) and ``same_dst_order`` with its variant (one pair) have jobs
+  that the model can give rules to, and only the first holds the earlier
+  job's responses back. In ``make test-top`` its later jobs offered their
+  first writes 7 cycles after the last response to the earlier job's range,
+  which was held back by 2,500 and 3,000 cycles. The case has not been run
+  against a copy of the design without the sequencer's check.
+- The two-error cases place their rules by the order of batches seen at the
+  ports (rows of 32 elements, column batches of 16 columns, row batches of
+  four rows at ``LOG_ONCHIP`` 6 and 2^8 points), which the specification
+  leaves free. A design that orders them otherwise fails the check that the
+  first response was overtaken, and the rules must then move.
+- ``fse_two_err_row_reads`` and ``two_err_pointwise`` fail and are listed
+  as known failures. In both the block reports the failing read that was
+  requested first, whose error response was held back, instead of the one
+  whose error response arrived first.
 - No case has a descriptor fetch with different responses on its two
   beats.
 - The block never stalls read data, so ``o_axi_rready`` low is not tested.
