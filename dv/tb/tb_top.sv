@@ -804,7 +804,7 @@ module tb_top #(
         ok = tokens.size() >= 8 && (tokens.size() - 4) % 4 == 0 &&
             parse_hex(tokens[1], AXI_ADDR_W, hex[0]) && aligned(addr_t'(hex[0])) &&
             parse_hex(tokens[2], 1, hex[1]) && parse_dec(tokens[3], number[0]) &&
-            number[0] == longint'((tokens.size() - 4) / 4);
+            number[0] == longint'(tokens.size()) / 4 - 1;
         for (int i = 4; i + 3 < tokens.size() && ok; i += 4) begin
           ok = (tokens[i] == "r" || tokens[i] == "w") &&
               parse_hex(tokens[i+1], AXI_ADDR_W, hex[2]) &&
