@@ -10,7 +10,10 @@ A case is a JSON object:
              max_log_n (the expected CAPS.MAX_LOG_N, default
              min(24, two-adicity, 3 * log_onchip - 6))
   seed       seed of the source data
-  config     initial memory behaviour [rd_latency, wr_latency, stall_pct, reorder, seed]
+  config     initial memory behaviour [rd_latency, wr_latency, stall_pct, reorder, seed,
+             write_order]; write_order 1 holds each write burst until its response and
+             answers bursts of different AWIDs in a random order, with up to wr_latency
+             cycles added at random
   ring       {"base": hex, "size": n}, programmed before the first step
   irq_enable initial IRQ_ENABLE (default 0)
   enable     set CTRL.ENABLE before the first step (default true)
@@ -26,7 +29,10 @@ A case is a JSON object:
   expect_equal  pairs of buffers the model must leave equal (a check of the case)
   steps      list of objects with key "op":
     jobs      {"jobs": [job, ...], "wait": true}: write the descriptors at the
-              next ring slots and RING_HEAD, then wait and check
+              next ring slots and RING_HEAD, then wait and check; when no job was
+              queued before and the step waits, two jobs with overlapping
+              destinations that both complete with DONE get a write order rule
+              (the script command wrorder) on the parts that only each of them writes
     wait      wait for the queue to drain, then check memory and registers
     random    {"pool": [buffer, ...], "batches", "batch", "seed", "max_log_n",
               "bad_root_rate"}: batches of random jobs over the pool, of
@@ -41,7 +47,15 @@ A case is a JSON object:
     idle      {"cycles": n}
     config    {"args": [...]}
     err       {"lo": hex or buffer name, "element": i, "hi": hex, "kind": "r" | "w", "resp": 2 | 3,
-              "skip": bursts let through before the first error (four-step jobs only)}
+              "skip": bursts let through before the first error (four-step jobs only),
+              "delay": cycles added to the latency of the error response}; a job that meets
+              two rules reports the one whose error response arrives first, and the script
+              checks its status against the memory's log of error responses ("overtake": true on
+              the job also requires that response to come from a burst requested after another
+              failing one)
+    delay     {"buffer", "element", "length" | "lo", "hi", "kind": "r" | "w", "cycles"}: bursts
+              that touch the range answer that many cycles later
+    delayclear
     watch     {"buffer", "element", "length", "kind": "r" | "w"}: count the bursts
               that touch the range from here on
     waitacc   {"count", "cycles"}: wait until that many bursts have touched it
@@ -91,6 +105,7 @@ OUTCOMES = {
 OPCODES = {"forward": bm.OP_FORWARD, "inverse": bm.OP_INVERSE, "pointwise": bm.OP_POINTWISE, "reserved": bm.OP_RESERVED}
 FULL_MASK = (1 << 512) - 1
 STATUS_BYTES_MASK = ((1 << 96) - 1) << 32
+ERR_ADDR_MASK = ((1 << 64) - 1) << 64
 
 
 class CaseError(Exception):
@@ -130,6 +145,9 @@ class Generator:
         self.next_slot = 0
         self.pending = []
         self.dirty = set()
+        self.log_position = None
+        self.error_checks = []
+        self.order_check = False
 
     # output
 
@@ -322,6 +340,7 @@ class Generator:
                 self.preload_beat(base)
         block.choices.pop(addr, None)
         block.status_unknown.discard(addr)
+        block.err_addr_unknown.discard(addr)
         self.used_slots[addr] = index
         return index
 
@@ -339,12 +358,38 @@ class Generator:
             self.dirty.update(name for name, (base, n) in self.buffers.items()
                               if bm.overlaps(base, bm.SLOT_BYTES * n, desc.dst, bm.SLOT_BYTES * desc.n))
         self.check_hazards(self.pending + [index for index, _ in indices])
+        self.log_position = len(self.body) if not self.pending else None
         before = len(block.job_log)
         self.apbw(bm.REG_RING_HEAD, self.next_slot)
         self.pending += [index for index, _ in indices]
         self.check_expectations(indices, block.job_log[before:])
+        self.queue_error_checks(indices, block.job_log[before:])
+        if step.get("wait", True) and self.log_position is not None:
+            self.order_rules(block.job_log[before:])
         if step.get("wait", True):
             self.step_wait({})
+
+    def order_rules(self, log):
+        """A write order rule for every two jobs of one step whose destinations overlap and which
+        both complete with DONE. Each rule takes the largest part of either destination that no
+        other job of the step writes, so every write to it belongs to that job."""
+        block = self.block
+        spans = [(index, desc.dst, desc.dst + bm.SLOT_BYTES * desc.n) for index, desc, _ in log]
+        done = [(index, desc) for index, desc, outcome in log
+                if outcome.status == bm.DONE and not block.runs_alone(desc)]
+        lines = []
+        for position, (first, first_desc) in enumerate(done):
+            for later, later_desc in done[position + 1 :]:
+                if not bm.overlaps(first_desc.dst, bm.SLOT_BYTES * first_desc.n, later_desc.dst,
+                                   bm.SLOT_BYTES * later_desc.n):
+                    continue
+                own_first = own_part(first, spans)
+                own_later = own_part(later, spans)
+                if own_first and own_later:
+                    lines.append("wrorder %x %x %x %x" % (own_first[0], own_first[1] - 1, own_later[0], own_later[1] - 1))
+        self.body[self.log_position : self.log_position] = lines
+        if lines:
+            self.order_check = True
 
     def check_hazards(self, indices):
         """Reject a later job writing what an earlier job in flight reads. A four-step job or a
@@ -377,6 +422,22 @@ class Generator:
             code = by_index[index].status & 0xF
             if code != OUTCOMES[job["expect"]]:
                 raise CaseError("job at slot %d: model gives code %d, case expects %s" % (index, code, job["expect"]))
+
+    def queue_error_checks(self, indices, log):
+        """A job that meets several error rules is checked against the memory's log."""
+        jobs = dict(indices)
+        for index, desc, outcome in log:
+            if not outcome.candidates:
+                continue
+            if self.log_position is None:
+                raise CaseError("job at slot %d meets several error rules with other jobs still queued before it" % index)
+            if self.body[self.log_position] != "errlog":
+                self.body.insert(self.log_position, "errlog")
+            overtake = int(bool(jobs.get(index, {}).get("overtake")))
+            words = ["errfirst", "%x" % self.block.desc_addr(index), overtake, len(outcome.candidates)]
+            for rule, status in outcome.candidates:
+                words += [rule.kind, "%x" % rule.lo, "%x" % rule.hi, "%x" % status]
+            self.error_checks.append(words)
 
     def step_random(self, step):
         """Batches of random jobs over a pool of buffers, redrawn when a job would write what an earlier job of the batch reads."""
@@ -428,6 +489,12 @@ class Generator:
         else:
             self.emit("statwait", block.status_writes, cycles)
             self.emit("poll", "%x" % bm.REG_STATUS, "0", "1", cycles)
+        for words in self.error_checks:
+            self.emit(*words)
+        self.error_checks = []
+        if self.order_check:
+            self.emit("ordercheck")
+            self.order_check = False
         self.pending = []
         if step.get("check", True):
             self.step_check({})
@@ -443,7 +510,8 @@ class Generator:
                 value = mem.beats.get(base, 0)
                 if base in block.choices:
                     first, second = block.choices[base]
-                    self.emit("checkany", "%x" % base, beat_hex(FULL_MASK), beat_hex(first), beat_hex(second))
+                    mask = FULL_MASK ^ ERR_ADDR_MASK if base in block.err_addr_unknown else FULL_MASK
+                    self.emit("checkany", "%x" % base, beat_hex(mask), beat_hex(first), beat_hex(second))
                 elif base in block.status_unknown:
                     mask = FULL_MASK ^ STATUS_BYTES_MASK
                     self.emit("check", "%x" % base, beat_hex(value & mask), beat_hex(mask))
@@ -520,8 +588,23 @@ class Generator:
         kind = step["kind"]
         resp = step.get("resp", bm.RESP_SLVERR)
         skip = step.get("skip", 0)
-        self.block.rules.append(bm.ErrRule(lo, hi, kind, resp, skip))
-        self.emit("err", "%x" % lo, "%x" % hi, kind, resp, *([skip] if skip else []))
+        delay = step.get("delay", 0)
+        self.block.rules.append(bm.ErrRule(lo, hi, kind, resp, skip, delay))
+        tail = [skip, delay] if delay else [skip] if skip else []
+        self.emit("err", "%x" % lo, "%x" % hi, kind, resp, *tail)
+
+    def range_of(self, step):
+        if "buffer" in step:
+            base, _ = self.buffers[step["buffer"]]
+            lo = base + bm.SLOT_BYTES * step.get("element", 0)
+        else:
+            lo = hexnum(step["lo"])
+        hi = hexnum(step["hi"]) if "hi" in step else lo + step.get("length", 64) - 1
+        return lo, hi
+
+    def step_delay(self, step):
+        lo, hi = self.range_of(step)
+        self.emit("delay", "%x" % lo, "%x" % hi, step["kind"], step["cycles"])
 
     def step_watch(self, step):
         base, _ = self.buffers[step["buffer"]]
@@ -570,6 +653,10 @@ class Generator:
         elif op == "errclear":
             self.block.rules = []
             self.emit("errclear")
+        elif op == "delay":
+            self.step_delay(step)
+        elif op == "delayclear":
+            self.emit("delayclear")
         elif op == "abort":
             self.step_abort(step)
         elif op == "reset":
@@ -642,6 +729,17 @@ class Generator:
         if "description" in self.case:
             head.append("# " + self.case["description"])
         return "\n".join(head + self.preload + self.body) + "\n"
+
+
+def own_part(index, spans):
+    """The longest run of a job's destination that no other job of the list writes."""
+    pieces = [(lo, hi) for other, lo, hi in spans if other == index]
+    for other, lo, hi in spans:
+        if other == index:
+            continue
+        pieces = [piece for start, end in pieces
+                  for piece in ((start, min(end, lo)), (max(start, hi), end)) if piece[0] < piece[1]]
+    return max(pieces, key=lambda piece: piece[1] - piece[0]) if pieces else None
 
 
 def case_names(folder):
