@@ -27,8 +27,12 @@ Units
      - descriptor fetch and validation, overlap masks, status write-back
        in ring order, ring tail
    * - ``bnt_seq``
-     - per-job phases (table build, load, compute, store), buffer and
-       twiddle buffer ownership, error priority, abort
+     - job acceptance, choice between the resident and four-step
+       controllers, request multiplexers, result register
+   * - ``bnt_seq_resident``
+     - phases of resident jobs (table build, load, compute, store) in job
+       order, scratchpad and twiddle buffer ownership, write order between
+       jobs, error priority, abort
    * - ``bnt_seq_fourstep``
      - passes and batches of four-step transforms and chunked pointwise
        jobs, their errors and drains

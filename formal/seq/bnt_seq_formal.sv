@@ -224,9 +224,9 @@ module bnt_seq_formal
   // A buffer is taken by the request that first writes it and given back when the store
   // has read it, when the job's compute is done, or when the job fails or is flushed.
   // Failure and flush are not visible at the ports, so they are read from the sequencer.
-  assign fail = u_dut.error_finish;
-  assign fail_slot = u_dut.cmp_slot;
-  assign flush = u_dut.flush;
+  assign fail = u_dut.u_resident.error_finish;
+  assign fail_slot = u_dut.u_resident.cmp_slot;
+  assign flush = u_dut.u_resident.flush;
   assign sp_take = ld_fire && !ld.to_twiddle;
 
   always_ff @(posedge i_clk) begin

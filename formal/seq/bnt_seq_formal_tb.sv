@@ -120,7 +120,7 @@ module bnt_seq_formal_tb
       end
       @(negedge clk);
       job_req = ($urandom_range(3, 0) == 0);
-      job_slot = pick(~u_harness.u_dut.active_r);
+      job_slot = pick(~u_harness.u_dut.u_resident.active_r);
       job_op = 2'($urandom);
       job_coset = 1'($urandom);
       job_log_n = LOG_N_W'($urandom_range(4, 1));
