@@ -29,6 +29,9 @@ Units
    * - ``bnt_seq``
      - job acceptance, choice between the resident and four-step
        controllers, request multiplexers, result register
+   * - ``bnt_seq_first_error``
+     - order of the first AXI error responses of each job across the read
+       and write channels
    * - ``bnt_seq_resident``
      - phases of resident jobs (table build, load, compute, store) in job
        order, scratchpad and twiddle buffer ownership, write order between
@@ -314,3 +317,32 @@ into twiddle buffer c mod 2, runs one scale pass with the twiddle buffer
 as factor table, and stores. Loads, computes and stores of neighbouring
 chunks overlap as in the other passes, and a non-canonical element in
 either source is handled as in the first pass of a transform.
+
+AXI errors
+----------
+
+Each DMA keeps the first error response of every load or store, and the
+transfer's done reports it with the start address of its burst. A job can
+have several transfers in flight on both channels, and they complete in
+request order, so the first transfer to complete with an error need not
+hold the first error response of the job.
+
+The order of arrival is therefore decided when the responses come in.
+Each DMA sends the first error response of a transfer to
+``bnt_seq_first_error`` with the transfer's slot, two cycles after the
+response is taken at its port on both channels, so that the two channels
+keep the order of the ports. The unit keeps one bit per slot, cleared when
+a job is accepted into the slot, and marks the first event of each job
+(the read, when a read and a write of one job arrive in the same cycle).
+The mark is returned to the DMA in the same cycle and travels with the
+transfer's done (``first_error``). The resident controller, the four-step
+controller and the bit-reversal pass keep the error of the first done
+that carries the mark, whatever the order of the dones. A job ends only
+after every transfer in flight has completed, so the marked done always
+arrives before the job's status is formed.
+
+The write DMA takes the mark of a store whose last response arrived in
+the two cycles before its done from the event register itself, because
+its done pipeline is as short as the event pipeline. Assertions in both
+DMAs (``error_before_done``) check that no event of a transfer is still
+on its way when the transfer completes.

@@ -284,3 +284,33 @@ The faults it showed are below.
      - A cancelled build reports no done.
      - ``make test-twiddle`` (cancels during the build, then a normal
        request)
+
+After the reviews
+-----------------
+
+The fault below was found in the RTL after the three reviews. It stood in
+the known issues until the fix below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 10 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - A1
+     - Two bursts of one job fail, for example a read of one column batch
+       and a write of the batch before it, or two reads whose responses
+       return out of order. The job reported the error of the transfer
+       that completed first, which need not hold the error response that
+       arrived first.
+     - wrong status
+     - The first error response of each job is chosen as it arrives, by a
+       per-slot bit in the sequencer that both DMAs consult two cycles
+       after the response is taken at the port. The chosen transfer's done
+       carries a mark, and every controller keeps the marked error.
+     - ``fse_two_err_*`` and ``two_err_*``; ``make test-dma`` (mark on
+       every failing transfer); assertions ``error_before_done`` and
+       ``a_one_first``

@@ -637,8 +637,10 @@ INDEX is the lowest offending element index over the whole source. For a
 pointwise job both vectors are checked, and INDEX is the lowest index
 ``i`` at which ``x[i]`` or ``y[i]`` offends. For AXI_ERROR, ``ERR_ADDR``
 is the start address of the job's burst whose error response arrived
-first, and CHANNEL and RESP are that burst's. Where bursts are split is
-free, so the burst may start below the failing beat.
+first, and CHANNEL and RESP are that burst's. A read and a write error
+response of one job that are taken at the ports in the same cycle count
+as the read first. Where bursts are split is free, so the burst may start
+below the failing beat.
 
 A descriptor is bad, and the job moves no data, when any of the following
 holds.

@@ -9,6 +9,7 @@ cmdq/bnt_cmd_queue.sv
 seq/bnt_seq_bitrev.sv
 seq/bnt_seq_fourstep_req.sv
 seq/bnt_seq_fourstep.sv
+seq/bnt_seq_first_error.sv
 seq/bnt_seq_resident.sv
 seq/bnt_seq.sv
 bnt_top.sv

@@ -111,8 +111,10 @@ package bnt_pkg;
     logic [INDEX_W-1:0]     index_base;
   } dma_req_t;
 
+  // first_error marks the transfer that holds the first error response of its job
   typedef struct packed {
     logic [JOB_ID_W-1:0] slot;
+    logic                first_error;
     job_status_t         status;
   } dma_done_t;
 

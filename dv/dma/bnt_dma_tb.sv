@@ -147,6 +147,11 @@ module bnt_dma_tb;
   logic st_read_done;
   logic st_done_valid;
   dma_done_t st_done;
+  // each transfer is taken as a job of its own, so its first error response is granted
+  logic rd_err_valid;
+  logic [JOB_ID_W-1:0] rd_err_slot;
+  logic wr_err_valid;
+  logic [JOB_ID_W-1:0] wr_err_slot;
   logic sp_rd_valid;
   logic sp_rd_buf;
   logic [1:0][LOG_ONCHIP-1:0] sp_rd_addr;
@@ -284,6 +289,9 @@ module bnt_dma_tb;
       .o_ld_ready     (ld_ready),
       .o_ld_done_valid(ld_done_valid),
       .o_ld_done      (ld_done),
+      .o_err_valid    (rd_err_valid),
+      .o_err_slot     (rd_err_slot),
+      .i_err_first    (rd_err_valid),
       .o_sp_wr_valid  (sp_wr_valid),
       .o_sp_wr_buf    (sp_wr_buf),
       .o_sp_wr_addr   (sp_wr_addr),
@@ -322,6 +330,9 @@ module bnt_dma_tb;
       .o_st_read_done  (st_read_done),
       .o_st_done_valid (st_done_valid),
       .o_st_done       (st_done),
+      .o_err_valid     (wr_err_valid),
+      .o_err_slot      (wr_err_slot),
+      .i_err_first     (wr_err_valid),
       .o_sp_rd_valid   (sp_rd_valid),
       .o_sp_rd_buf     (sp_rd_buf),
       .o_sp_rd_addr    (sp_rd_addr),
@@ -794,6 +805,7 @@ module bnt_dma_tb;
       return;
     end
     if (ld_done.status.axi_write) error("load reports a write error");
+    if (ld_done.first_error != (x.code == ST_AXI_ERROR)) error("load first error mark");
     check_bursts(x, 1'b0, x.code != ST_AXI_ERROR);
     if (x.code == ST_AXI_ERROR) begin
       loads_err++;
@@ -1105,6 +1117,7 @@ module bnt_dma_tb;
             late++;
         end
         if (late > WRITE_STOP_BURSTS) error($sformatf("%0d write bursts after the error", late));
+        if (!st_done.first_error) error("store error without the first error mark");
         if (st_done.status.code != ST_AXI_ERROR || !st_done.status.axi_write ||
             st_done.status.axi_resp != x.resp || st_done.status.err_addr != expected_addr) begin
           error($sformatf(
@@ -1112,6 +1125,7 @@ module bnt_dma_tb;
         end
       end else begin
         if (st_done.status != job_status_t'{code: ST_DONE, default: '0}) error("store status");
+        if (st_done.first_error) error("store first error mark without an error");
         foreach (expected_mem[line]) begin
           if (mem_line(line << 6) != expected_mem[line]) begin
             error($sformatf("memory line %h after the store at %h", line << 6, x.base));
@@ -1246,6 +1260,7 @@ module bnt_dma_tb;
           late++;
       end
       if (late > WRITE_STOP_BURSTS) error($sformatf("%0d write bursts after the error", late));
+      if (!st_done.first_error) error("store error without the first error mark");
       if (st_done.status.code != ST_AXI_ERROR || !st_done.status.axi_write ||
           st_done.status.axi_resp != x.resp || st_done.status.err_addr != expected_addr) begin
         error($sformatf("store error status %p, expected address %h", st_done.status, expected_addr
@@ -1255,6 +1270,7 @@ module bnt_dma_tb;
       if (st_done.status != job_status_t'{code: ST_DONE, default: '0}) begin
         error($sformatf("store status %p of the store at %h", st_done.status, x.base));
       end
+      if (st_done.first_error) error("store first error mark without an error");
       for (int i = 0; i < (1 << x.log_n); i++) begin
         if (mem_slot(req_addr(x, i)) != 256'(store_mem[buffer][req_spad(x, i)])) begin
           error($sformatf("element %0d of the store at %h", i, x.base));

@@ -45,6 +45,12 @@ module bnt_reversal_tb;
   logic st_read_done;
   logic st_done_valid;
   dma_done_t st_done;
+  logic rd_err_valid;
+  logic [JOB_ID_W-1:0] rd_err_slot;
+  logic rd_err_first;
+  logic wr_err_valid;
+  logic [JOB_ID_W-1:0] wr_err_slot;
+  logic wr_err_first;
 
   // scratchpad ports
   logic sp_wr_valid;
@@ -140,6 +146,19 @@ module bnt_reversal_tb;
       .i_st_done      (st_done)
   );
 
+  bnt_seq_first_error u_first_error (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_start       (start),
+      .i_start_slot  (slot),
+      .i_rd_err_valid(rd_err_valid),
+      .i_rd_err_slot (rd_err_slot),
+      .o_rd_err_first(rd_err_first),
+      .i_wr_err_valid(wr_err_valid),
+      .i_wr_err_slot (wr_err_slot),
+      .o_wr_err_first(wr_err_first)
+  );
+
   bnt_dma_rd #(
       .LOG_ONCHIP(LOG_ONCHIP),
       .FIELD_W   (FIELD_W),
@@ -172,6 +191,9 @@ module bnt_reversal_tb;
       .o_ld_ready     (ld_ready),
       .o_ld_done_valid(ld_done_valid),
       .o_ld_done      (ld_done),
+      .o_err_valid    (rd_err_valid),
+      .o_err_slot     (rd_err_slot),
+      .i_err_first    (rd_err_first),
       .o_sp_wr_valid  (sp_wr_valid),
       .o_sp_wr_buf    (sp_wr_buf),
       .o_sp_wr_addr   (sp_wr_addr),
@@ -210,6 +232,9 @@ module bnt_reversal_tb;
       .o_st_read_done  (st_read_done),
       .o_st_done_valid (st_done_valid),
       .o_st_done       (st_done),
+      .o_err_valid     (wr_err_valid),
+      .o_err_slot      (wr_err_slot),
+      .i_err_first     (wr_err_first),
       .o_sp_rd_valid   (sp_rd_valid),
       .o_sp_rd_buf     (sp_rd_buf),
       .o_sp_rd_addr    (sp_rd_addr),

@@ -58,6 +58,7 @@ module bnt_dma_rd_formal
   logic ld_ready;
   logic done_valid;
   dma_done_t done;
+  logic err_valid;
   logic sp_wr_valid;
   logic sp_wr_buf;
   logic [1:0][LOG_ONCHIP-1:0] sp_wr_addr;
@@ -153,6 +154,9 @@ module bnt_dma_rd_formal
       .o_ld_ready     (ld_ready),
       .o_ld_done_valid(done_valid),
       .o_ld_done      (done),
+      .o_err_valid    (err_valid),
+      .o_err_slot     (),
+      .i_err_first    (err_valid),
       .o_sp_wr_valid  (sp_wr_valid),
       .o_sp_wr_buf    (sp_wr_buf),
       .o_sp_wr_addr   (sp_wr_addr),

@@ -218,7 +218,13 @@ module bnt_seq_formal
       .i_st_ready        (i_st_ready),
       .i_st_read_done    (st_read_done),
       .i_st_done_valid   (st_done_valid),
-      .i_st_done         (st_done)
+      .i_st_done         (st_done),
+      .i_rd_err_valid    (1'b0),
+      .i_rd_err_slot     ('0),
+      .o_rd_err_first    (),
+      .i_wr_err_valid    (1'b0),
+      .i_wr_err_slot     ('0),
+      .o_wr_err_first    ()
   );
 
   // A buffer is taken by the request that first writes it and given back when the store

@@ -37,6 +37,10 @@ module bnt_dma_rd
     output logic      o_ld_done_valid,
     output dma_done_t o_ld_done,
 
+    output logic                o_err_valid,
+    output logic [JOB_ID_W-1:0] o_err_slot,
+    input  logic                i_err_first,
+
     output logic                       o_sp_wr_valid,
     output logic                       o_sp_wr_buf,
     output logic [1:0][LOG_ONCHIP-1:0] o_sp_wr_addr,
@@ -68,6 +72,7 @@ module bnt_dma_rd
   logic [LOADS-1:0] load_err_r;
   logic [LOADS-1:0][1:0] load_err_resp_r;
   logic [LOADS-1:0][ELEM_W-1:0] load_err_elem_r;
+  logic [LOADS-1:0] load_first_r;
   logic [LOADS-1:0] load_nc_r;
   logic [LOADS-1:0][ELEM_W-1:0] load_nc_index_r;
   logic [LOAD_W-1:0] load_head_r;
@@ -155,6 +160,11 @@ module bnt_dma_rd
   logic [BEAT_ELEMS-1:0] check_nc;
   logic check_offends;
   logic [ELEM_W-1:0] check_index;
+
+  // first error response of a load, to the job's error order
+  logic err_valid_r;
+  logic [JOB_ID_W-1:0] err_slot_r;
+  logic [LOAD_W-1:0] err_load_r;
 
   // completion
   logic head_done;
@@ -435,6 +445,7 @@ module bnt_dma_rd
       load_err_r         <= '0;
       load_err_resp_r    <= '0;
       load_err_elem_r    <= '0;
+      load_first_r       <= '0;
       load_nc_r          <= '0;
       load_nc_index_r    <= '0;
       load_head_r        <= '0;
@@ -460,6 +471,7 @@ module bnt_dma_rd
       end
 
       if (gen_stop || (issue_data && gen_last)) load_issued_r[gen_load_r] <= 1'b1;
+      if (err_valid_r && i_err_first) load_first_r[err_load_r] <= 1'b1;
 
       if (accept_load) begin
         load_valid_r[load_tail_r]  <= 1'b1;
@@ -467,6 +479,7 @@ module bnt_dma_rd
         load_shift_r[load_tail_r]  <= row_shift(i_ld.log_pitch, i_ld.tile_shrink);
         load_issued_r[load_tail_r] <= 1'b0;
         load_err_r[load_tail_r]    <= 1'b0;
+        load_first_r[load_tail_r]  <= 1'b0;
         load_nc_r[load_tail_r]     <= 1'b0;
         load_tail_r                <= load_tail_r + 1'b1;
       end
@@ -477,6 +490,23 @@ module bnt_dma_rd
       end
     end
   end
+
+  // The event leaves two cycles after the beat is taken, as the write side's does, so that
+  // responses are ordered as they arrived at the ports.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_valid_r <= 1'b0;
+      err_slot_r  <= '0;
+      err_load_r  <= '0;
+    end else begin
+      err_valid_r <= beat_err && !load_err_r[lookup_load];
+      err_slot_r  <= load_req_r[lookup_load].slot;
+      err_load_r  <= lookup_load;
+    end
+  end
+
+  assign o_err_valid = err_valid_r;
+  assign o_err_slot = err_slot_r;
 
   // completion in request order
 
@@ -492,6 +522,7 @@ module bnt_dma_rd
   always_comb begin
     head_status = '0;
     head_status.slot = load_req_r[load_head_r].slot;
+    head_status.first_error = load_first_r[load_head_r];
     if (load_err_r[load_head_r]) begin
       head_status.status.code = ST_AXI_ERROR;
       head_status.status.axi_resp = load_err_resp_r[load_head_r];
@@ -596,6 +627,18 @@ module bnt_dma_rd
   outstanding_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       check_valid_r && check_last_r |-> load_outstanding_r[check_load_r] != '0);
+
+  // a load completes no earlier than the cycle after its error event
+  error_before_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_done |-> !(err_valid_r && err_load_r == load_head_r));
+
+  first_error_is_error :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_done && load_first_r[load_head_r] |-> load_err_r[load_head_r]);
+
+  first_error_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_err_first |-> err_valid_r);
 
   outstanding_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

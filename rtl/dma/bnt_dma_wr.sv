@@ -34,6 +34,10 @@ module bnt_dma_wr
     output logic      o_st_done_valid,
     output dma_done_t o_st_done,
 
+    output logic                o_err_valid,
+    output logic [JOB_ID_W-1:0] o_err_slot,
+    input  logic                i_err_first,
+
     output logic                       o_sp_rd_valid,
     output logic                       o_sp_rd_buf,
     output logic [1:0][LOG_ONCHIP-1:0] o_sp_rd_addr,
@@ -111,6 +115,7 @@ module bnt_dma_wr
   logic [TAGS-1:0] err_r;
   logic [TAGS-1:0][1:0] err_resp_r;
   logic [TAGS-1:0][BEAT_W-1:0] err_beat_r;
+  logic [TAGS-1:0] first_r;
   logic store_err;
   request_t head;
   logic head_ready;
@@ -192,11 +197,21 @@ module bnt_dma_wr
   logic [JOB_ID_W-1:0] finish_slot_r;
   logic [AXI_ADDR_W-1:0] finish_base_r;
   logic [ADDR_HI_W-1:0] finish_hi_next_r;
+  logic [TAG_W-1:0] finish_tag_r;
   logic finish_err_r;
+  logic finish_first_r;
   logic [1:0] finish_resp_r;
   logic [ADDR_LO_W-1:0] finish_offset_r;
   logic done_valid_r;
   dma_done_t done_r;
+
+  // first error response of a store, to the job's error order
+  logic b_err_valid_r;
+  logic [TAG_W-1:0] b_err_tag_r;
+  logic err_valid_r;
+  logic [TAG_W-1:0] err_tag_r;
+  logic [JOB_ID_W-1:0] err_slot_r;
+  logic err_first;
 
   // store request
 
@@ -573,6 +588,37 @@ module bnt_dma_wr
     end
   end
 
+  // Two stages, as on the read side, where the beat is registered before it is looked up, so
+  // that responses are ordered as they arrived at the ports.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      b_err_valid_r <= 1'b0;
+      b_err_tag_r   <= '0;
+      err_valid_r   <= 1'b0;
+      err_tag_r     <= '0;
+      err_slot_r    <= '0;
+    end else begin
+      b_err_valid_r <= b_data && i_axi_bresp[1] && !err_r[burst_head.tag];
+      b_err_tag_r   <= burst_head.tag;
+      err_valid_r   <= b_err_valid_r;
+      err_tag_r     <= b_err_tag_r;
+      err_slot_r    <= request_r[b_err_tag_r].slot;
+    end
+  end
+
+  assign o_err_valid = err_valid_r;
+  assign o_err_slot  = err_slot_r;
+  assign err_first   = err_valid_r && i_err_first;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      first_r <= '0;
+    end else begin
+      if (accept_store) first_r[accept_tag_r] <= 1'b0;
+      if (err_first) first_r[err_tag_r] <= 1'b1;
+    end
+  end
+
   // The oldest store is done once its last burst is issued, its scratchpad reads are done and
   // no burst of it waits for a response. Its error address takes two more cycles, so the
   // request mux and the offset shift stay apart from the address adder.
@@ -585,7 +631,9 @@ module bnt_dma_wr
     finish_slot_r <= head.slot;
     finish_base_r <= head.base;
     finish_hi_next_r <= head.hi_next;
+    finish_tag_r <= head_tag_r;
     finish_err_r <= err_r[head_tag_r];
+    finish_first_r <= first_r[head_tag_r] || (err_first && err_tag_r == head_tag_r);
     finish_resp_r <= err_resp_r[head_tag_r];
     finish_offset_r <= burst_offset(
         head.tile, head.shift, INDEX_W'({err_beat_r[head_tag_r], 1'b0})
@@ -603,6 +651,7 @@ module bnt_dma_wr
       if (finish_valid_r) begin
         done_r                  <= '0;
         done_r.slot             <= finish_slot_r;
+        done_r.first_error      <= finish_first_r || (err_first && err_tag_r == finish_tag_r);
         done_r.status.code      <= finish_err_r ? ST_AXI_ERROR : ST_DONE;
         done_r.status.axi_write <= finish_err_r;
         done_r.status.axi_resp  <= finish_err_r ? finish_resp_r : 2'b00;
@@ -616,6 +665,18 @@ module bnt_dma_wr
   assign o_st_done = done_r;
 
   // assertions
+
+  // the error event of a store's last response is due at the latest with its done
+  error_before_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      finish_valid_r |-> !(b_err_valid_r && b_err_tag_r == finish_tag_r));
+
+  first_error_is_error :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      done_valid_r && done_r.first_error |-> done_r.status.code == ST_AXI_ERROR);
+
+  first_error_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_err_first |-> err_valid_r);
 
   aw_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

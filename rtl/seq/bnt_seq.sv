@@ -43,7 +43,14 @@ module bnt_seq
     input  logic      i_st_ready,
     input  logic      i_st_read_done,
     input  logic      i_st_done_valid,
-    input  dma_done_t i_st_done
+    input  dma_done_t i_st_done,
+
+    input  logic                i_rd_err_valid,
+    input  logic [JOB_ID_W-1:0] i_rd_err_slot,
+    output logic                o_rd_err_first,
+    input  logic                i_wr_err_valid,
+    input  logic [JOB_ID_W-1:0] i_wr_err_slot,
+    output logic                o_wr_err_first
 );
 
   logic                       accept;
@@ -85,6 +92,19 @@ module bnt_seq
   assign o_job_ready = res_free && !fs_active_r && (!fs_job || res_idle);
   assign accept = i_job_valid && o_job_ready && !fs_job;
   assign fs_start = i_job_valid && o_job_ready && fs_job;
+
+  bnt_seq_first_error u_first_error (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_start       (accept || fs_start),
+      .i_start_slot  (i_job.slot),
+      .i_rd_err_valid(i_rd_err_valid),
+      .i_rd_err_slot (i_rd_err_slot),
+      .o_rd_err_first(o_rd_err_first),
+      .i_wr_err_valid(i_wr_err_valid),
+      .i_wr_err_slot (i_wr_err_slot),
+      .o_wr_err_first(o_wr_err_first)
+  );
 
   bnt_seq_resident #(
       .LOG_ONCHIP(LOG_ONCHIP),

@@ -129,6 +129,8 @@ module bnt_seq_bitrev
   logic halt;
   logic ld_error;
   logic st_error;
+  logic keep_ld_error;
+  logic keep_st_error;
   logic ld_nc;
   logic ld_ok;
   logic drained;
@@ -323,6 +325,11 @@ module bnt_seq_bitrev
   // outcomes of the done events
   assign ld_error = i_ld_done_valid && i_ld_done.status.code == ST_AXI_ERROR;
   assign st_error = i_st_done_valid && i_st_done.status.code == ST_AXI_ERROR;
+
+  // the error whose response arrived first wins over one that completed first
+  assign keep_ld_error = ld_error && (i_ld_done.first_error ||
+      (!axi_err_r && !(st_error && i_st_done.first_error)));
+  assign keep_st_error = st_error && !keep_ld_error && (i_st_done.first_error || !axi_err_r);
   assign ld_nc = i_ld_done_valid && check_r && i_ld_done.status.code == ST_NON_CANONICAL;
   assign ld_ok = i_ld_done_valid && !ld_error && !ld_nc;
 
@@ -372,8 +379,8 @@ module bnt_seq_bitrev
   end
 
   always_ff @(posedge i_clk) begin
-    if (ld_error && !axi_err_r) axi_status_r <= i_ld_done.status;
-    else if (st_error && !axi_err_r) axi_status_r <= i_st_done.status;
+    if (keep_ld_error) axi_status_r <= i_ld_done.status;
+    else if (keep_st_error) axi_status_r <= i_st_done.status;
     if (ld_nc && (!drop_r || i_ld_done.status.index < nc_index_r)) begin
       nc_index_r <= i_ld_done.status.index;
     end

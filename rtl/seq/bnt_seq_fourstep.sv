@@ -168,6 +168,8 @@ module bnt_seq_fourstep
   logic                         tw_fire;
   logic                         ld_error;
   logic                         st_error;
+  logic                         keep_ld_error;
+  logic                         keep_st_error;
   logic                         ld_nc;
   logic                         checked;
   logic                         data_idle;
@@ -224,6 +226,11 @@ module bnt_seq_fourstep
   // outcomes
   assign ld_error = ld_done_valid && i_ld_done.status.code == ST_AXI_ERROR;
   assign st_error = st_done_valid && i_st_done.status.code == ST_AXI_ERROR;
+
+  // the error whose response arrived first wins over one that completed first
+  assign keep_ld_error = ld_error && (i_ld_done.first_error ||
+      (!axi_err_r && !(st_error && i_st_done.first_error)));
+  assign keep_st_error = st_error && !keep_ld_error && (i_st_done.first_error || !axi_err_r);
   // Only the pass that reads the source checks it. Later passes, and the first pass after a
   // bit-reversal pass, read the job's own results.
   assign ld_nc = ld_done_valid && i_ld_done.status.code == ST_NON_CANONICAL && pass_r == '0 &&
@@ -483,8 +490,8 @@ module bnt_seq_fourstep
   always_ff @(posedge i_clk) begin
     if (i_start && state_r == FS_IDLE) tw_pass_r <= '0;
     else if (tw_go) tw_pass_r <= tw_next_r;
-    if (ld_error && !axi_err_r) axi_status_r <= i_ld_done.status;
-    else if (st_error && !axi_err_r) axi_status_r <= i_st_done.status;
+    if (keep_ld_error) axi_status_r <= i_ld_done.status;
+    else if (keep_st_error) axi_status_r <= i_st_done.status;
     else if (reversing && rev_done && !axi_err_r) axi_status_r <= rev_status;
     if (reversing && rev_done) rev_index_r <= rev_status.index;
     if (ld_nc && (!drop_r || i_ld_done.status.index < nc_index_r)) begin

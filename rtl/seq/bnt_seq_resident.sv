@@ -43,7 +43,10 @@ module bnt_seq_resident
     input  logic      i_st_ready,
     input  logic      i_st_read_done,
     input  logic      i_st_done_valid,
+    // a resident job has one store, so its first error mark is not needed
+    // verilator lint_off UNUSEDSIGNAL
     input  dma_done_t i_st_done
+    // verilator lint_on UNUSEDSIGNAL
 );
 
   localparam int unsigned BUFS = 2;
@@ -216,11 +219,13 @@ module bnt_seq_resident
     end
   end
 
-  // pointwise jobs keep the read error, or the lower offending index of the two loads
+  // pointwise jobs keep the first read error, or the lower offending index of the two loads
   always_comb begin
     merged_status = status_r[i_ld_done.slot];
     if (i_ld_done.status.code == ST_AXI_ERROR) begin
-      if (merged_status.code != ST_AXI_ERROR) merged_status = i_ld_done.status;
+      if (merged_status.code != ST_AXI_ERROR || i_ld_done.first_error) begin
+        merged_status = i_ld_done.status;
+      end
     end else if (i_ld_done.status.code == ST_NON_CANONICAL) begin
       if (merged_status.code == ST_DONE ||
           (merged_status.code == ST_NON_CANONICAL &&
