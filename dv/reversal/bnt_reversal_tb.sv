@@ -113,6 +113,7 @@ module bnt_reversal_tb;
   longint unsigned job_start;
   longint unsigned last_progress;
   int unsigned aborted;
+  int unsigned two_error_jobs;
   int unsigned ar_count;
   int unsigned aw_count;
 
@@ -317,6 +318,42 @@ module bnt_reversal_tb;
     if (rst_n && cycle - last_progress > WATCHDOG_CYCLES) begin
       $error("watchdog: no progress for %0d cycles", WATCHDOG_CYCLES);
       $finish;
+    end
+  end
+
+  // first error response of a job as seen at the ports, a read ahead of a write in one cycle
+  logic [AXI_ADDR_W-1:0] ar_addr_by_id[1 << AXI_ID_W];
+  logic [AXI_ADDR_W-1:0] aw_addr_queue[$];
+  bit port_error_seen;
+  job_status_t port_error;
+  int unsigned port_errors;
+
+  always @(posedge clk) begin
+    if (arvalid && arready) ar_addr_by_id[arid] = araddr;
+    if (awvalid && awready) aw_addr_queue.push_back(awaddr);
+    if (rvalid && rready && rresp[1]) begin
+      port_errors++;
+      if (!port_error_seen) begin
+        port_error_seen = 1'b1;
+        port_error = '0;
+        port_error.code = ST_AXI_ERROR;
+        port_error.axi_resp = rresp;
+        port_error.err_addr = ar_addr_by_id[rid];
+      end
+    end
+    if (bvalid && bready) begin
+      if (bresp[1]) begin
+        port_errors++;
+        if (!port_error_seen) begin
+          port_error_seen = 1'b1;
+          port_error = '0;
+          port_error.code = ST_AXI_ERROR;
+          port_error.axi_write = 1'b1;
+          port_error.axi_resp = bresp;
+          port_error.err_addr = aw_addr_queue[0];
+        end
+      end
+      void'(aw_addr_queue.pop_front());
     end
   end
 
@@ -544,6 +581,39 @@ module bnt_reversal_tb;
              result.err_addr);
   endtask
 
+  // A read range and a write range fail in one job. The reported burst is the one whose error
+  // response came first at the ports, whichever transfer completes first.
+  task automatic case_two_errors(input int unsigned n);
+    logic [AXI_ADDR_W-1:0] from;
+    logic [AXI_ADDR_W-1:0] to;
+    logic [AXI_ADDR_W-1:0] read_lo;
+    logic [AXI_ADDR_W-1:0] write_lo;
+    job_status_t result;
+    longint unsigned cycles;
+    int unsigned lowest;
+    from = place(0, n, 1'b0);
+    to   = place(1, n, 1'b0);
+    fill_source(from, n, 0, lowest);
+    random_memory(20);
+    read_lo  = from + 32 * longint'($urandom_range((1 << n) - 1, (1 << n) / 2));
+    write_lo = to + 32 * longint'($urandom_range((1 << n) / 2));
+    u_mem.add_error(read_lo, read_lo + 31, 1'b0, chance(50) ? AXI_RESP_SLVERR : AXI_RESP_DECERR);
+    u_mem.add_error(write_lo, write_lo + 31, 1'b1, chance(50) ? AXI_RESP_SLVERR : AXI_RESP_DECERR);
+    port_error_seen = 1'b0;
+    port_errors = 0;
+    run_job(n, from, to, 1'b1, 0, result, cycles);
+    u_mem.clear_errors();
+    if (!port_error_seen) error("two errors: no error response at the ports");
+    else if (result != port_error) begin
+      error($sformatf(
+            "two errors, log_n %0d: status %p, first at the ports %p", n, result, port_error));
+    end
+    if (port_errors > 1) two_error_jobs++;
+    check_drained();
+    $display("log_n %0d two errors: %0d error responses, reported %s at %h", n, port_errors,
+             result.axi_write ? "write" : "read", result.err_addr);
+  endtask
+
   task automatic case_stop(input int unsigned n);
     logic [AXI_ADDR_W-1:0] from;
     logic [AXI_ADDR_W-1:0] to;
@@ -606,6 +676,7 @@ module bnt_reversal_tb;
     job_start = 0;
     last_progress = 0;
     aborted = 0;
+    two_error_jobs = 0;
     repeat (RESET_CYCLES) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
@@ -629,6 +700,8 @@ module bnt_reversal_tb;
         case_bus_error($urandom_range(top, LOG_ONCHIP + 1), 1'b1);
         case_stop($urandom_range(top, LOG_ONCHIP + 1));
       end
+      for (int unsigned k = 0; k < 6; k++) case_two_errors($urandom_range(top, LOG_ONCHIP + 1));
+      if (two_error_jobs == 0) error("no job had two error responses");
       // the same unit runs the next job normally after every outcome
       case_permutation(top, 1'b1);
       if (aborted == 0) error("no stop ended a job as aborted");
