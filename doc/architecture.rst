@@ -162,12 +162,21 @@ correct form.
 Each leaf tile resolves its own product with a carry-propagate add before
 the 125 signed leaf terms are recombined in one compressor tree, which
 halves the rows of that tree. A pipeline stage holds four levels of 3:2
-compressors or one carry-propagate add of up to 64 bits, built as a
-Kogge-Stone prefix adder. The Karatsuba half sums and the leaf product adds
-take chunks of at most 48 bits a stage. Synthesis trades the spare time of
-a prefix adder for area and builds adds that nearly fill a stage as carry
-chains, which is why the chunks are this short. The latency is 34 cycles at
-every field width, and narrow builds pad their output to it.
+compressors or one chunk of a carry-propagate add. An add that takes one
+stage is a single Kogge-Stone prefix adder of up to 64 bits. An add over
+several stages (``bnt_mul_adder``) adds its first 16 bits directly in the
+first stage and splits the rest evenly over the later stages. Each later
+chunk is a carry-select add of blocks of at most 16 bits. The block sums
+with a carry in of zero and of one are computed by prefix adders and
+registered one stage ahead, so the chunk's own stage only selects them
+with the incoming carry. An add takes one stage for every 64 bits, and the
+Karatsuba half sums and the leaf product adds one for every 48 bits.
+Synthesis trades the spare time of a prefix adder for area and builds adds
+that nearly fill a stage as carry chains. It built a 64-bit chunk as one
+ripple of full adders, also when the chunk was written as a one-stage
+carry-select add, and the register between block sums and select prevents
+that. The latency is 34 cycles at every field width, and narrow builds pad
+their output to it.
 
 The lane registers its operands from the scratchpad, and its modular add
 and subtract run in six chunks of about 43 bits with a final select stage.
