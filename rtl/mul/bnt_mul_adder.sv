@@ -20,9 +20,10 @@ module bnt_mul_adder
   localparam int unsigned FIRST = STAGES == 1 ? WIDTH :
       WIDTH - (STAGES - 1) < BLOCK ? WIDTH - (STAGES - 1) : BLOCK;
   localparam int unsigned REST_W = WIDTH - FIRST;
+  localparam int unsigned REST_STAGES = STAGES > 1 ? STAGES - 1 : 1;
 
   function automatic int unsigned chunk_lo(input int unsigned stage);
-    return stage == 0 ? 0 : FIRST + (stage - 1) * REST_W / (STAGES - 1);
+    return stage == 0 ? 0 : FIRST + (stage - 1) * REST_W / REST_STAGES;
   endfunction
 
   function automatic int unsigned chunk_hi(input int unsigned stage);
