@@ -223,9 +223,12 @@ Every pass has N / 2^LOG_ONCHIP batches of one buffer each.
 
 The lanes run the stages of the axis transform on every transform of the
 buffer (``log_m`` stages on 2^(LOG_ONCHIP - log_m) transforms), with the
-stage tables of the axis root w^(N / 2^log_m). The twiddle unit squares
-the job root down to that root before it builds the tables, so the root
-check of every pass compares w^(N/2) with -1.
+stage tables of the axis root w^(N / 2^log_m). The table request of a
+pass carries ``log_m`` and the number of squares (``pre_squares``), and the
+twiddle unit squares the job root down to the axis root before it builds
+the tables, so the root check of every pass compares w^(N/2) with -1. A
+table request never has more than 2^LOG_ONCHIP entries, and the twiddle
+unit asserts that.
 
 The inter-pass twiddles are applied in the column passes, after the stages
 of a forward job (post-scale) and before the stages of an inverse job

@@ -469,14 +469,10 @@ Uncovered code
      - the column branch of the axis length function
      - counted as never taken, although column passes, which take it, run
        in the coverage list; the cause was not investigated
-   * - ``bnt_twiddle.sv`` 236 to 238, 405, 413
-     - root squaring for a table request above 2^LOG_ONCHIP entries, and a
-       cancel in two build states
-     - the sequencer never requests a table above 2^LOG_ONCHIP entries,
-       because four-step passes square their root down with
-       ``pre_squares``, so the first is unreachable in the block; the
-       cancels are covered by ``make test-twiddle`` only
-   * - ``bnt_twiddle.sv`` 397 to 398, 505
+   * - ``bnt_twiddle.sv`` 400
+     - a cancel in two build states
+     - the cancels are covered by ``make test-twiddle`` only
+   * - ``bnt_twiddle.sv`` 392 to 393, 499
      - default arms of the build state and of the operand select
      - every state and operand code has its own arm
    * - ``bnt_twiddle_stream.sv`` 321 to 322, 411

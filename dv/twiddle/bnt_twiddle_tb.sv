@@ -285,9 +285,7 @@ module bnt_twiddle_tb;
   endfunction
 
   function automatic int unsigned table_bits_of(input int unsigned index);
-    int unsigned log_n;
-    log_n = 32'(control_mem[index][6:2]);
-    return log_n > LOG_ONCHIP ? LOG_ONCHIP : log_n;
+    return 32'(control_mem[index][6:2]);
   endfunction
 
   // a factor table of its own buffer, not one beside the stage tables

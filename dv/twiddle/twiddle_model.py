@@ -169,7 +169,7 @@ def make_cases(field, width, log_onchip, rng):
     def random_element():
         return rng.randrange(2, p)
 
-    sizes = [n for n in (1, 2, 3, 5, log_onchip) if n <= max_log_n]
+    sizes = [n for n in (1, 2, 3, 5, log_onchip) if n <= min(max_log_n, log_onchip)]
     for n in sizes:
         add(f"good log_n {n}", n, good(n), False, stage_buf=n % 2)
     for n in sizes:
@@ -195,7 +195,8 @@ def make_cases(field, width, log_onchip, rng):
     if width < SLOT_W:
         add("log_n 3, bit above the field width", 3, good(3) | (1 << width), True)
         add("log_n 3, top slot bit", 3, good(3) | (1 << (SLOT_W - 1)), True)
-    add("log_n 5, root of half the order", 5, good(4), True)
+    n = min(5, log_onchip)
+    add(f"log_n {n}, root of half the order", n, good(n - 1), True)
     add(f"log_n {log_onchip}, root of half the order", log_onchip, good(log_onchip - 1), True)
     add(f"log_n {log_onchip}, root of order 2", log_onchip, field.mont(p - 1), True)
     add(f"log_n {log_onchip}, random root", log_onchip, field.mont(random_element()), True)
@@ -328,11 +329,6 @@ def make_cases(field, width, log_onchip, rng):
         case.pop("batches")
         add(f"log_n {log_onchip} after a stream with a bad root", log_onchip, good(log_onchip),
             False, stage_buf=1)
-
-    # transforms larger than the buffer square the root down first
-    for n in range(log_onchip + 1, min(max_log_n, log_onchip + 2) + 1):
-        add(f"log_n {n} above the buffer", n, good(n), False, (random_element(), 2, 1))
-        add(f"log_n {n} above the buffer, bad root", n, good(n - 1), True)
     return cases
 
 

@@ -77,8 +77,8 @@ module bnt_twiddle
   // schedule
   logic [ROUND_W-1:0] top_r;
   logic [ROUND_W-1:0] top_nxt;
-  logic [LOG_N_W:0] squares_r;
-  logic [LOG_N_W:0] squares_nxt;
+  logic [LOG_N_W-1:0] squares_r;
+  logic [LOG_N_W-1:0] squares_nxt;
   logic factor_phase_r;
   logic factor_phase_nxt;
   logic [ROUND_W-1:0] rounds_r;
@@ -233,13 +233,8 @@ module bnt_twiddle
 
       TW_COMPARE: begin
         load_root = 1'b1;
-        if (req_r.log_n > LOG_N_W'(LOG_ONCHIP)) begin
-          top_nxt = ROUND_W'(LOG_ONCHIP - 1);
-          squares_nxt = {1'b0, req_r.pre_squares} + req_r.log_n - LOG_N_W'(LOG_ONCHIP);
-        end else begin
-          top_nxt = ROUND_W'(req_r.log_n - 1'b1);
-          squares_nxt = {1'b0, req_r.pre_squares};
-        end
+        top_nxt = ROUND_W'(req_r.log_n - 1'b1);
+        squares_nxt = req_r.pre_squares;
         state_nxt = TW_DECIDE;
       end
 
@@ -274,9 +269,9 @@ module bnt_twiddle
           issue_tag.write = 1'b0;
           issue_tag.capture = 1'b1;
           issue_tag.check = !factor_phase_r && req_r.log_n == LOG_N_W'(1'b1) &&
-              squares_r == (LOG_N_W + 1)'(1'b1);
+              squares_r == LOG_N_W'(1'b1);
           squares_nxt = squares_r - 1'b1;
-          if (squares_r == (LOG_N_W + 1)'(1'b1)) state_nxt = TW_LADDER;
+          if (squares_r == LOG_N_W'(1'b1)) state_nxt = TW_LADDER;
         end
       end
 
@@ -408,10 +403,9 @@ module bnt_twiddle
     // factor ladder set-up, the step squared first when asked
     if (load_step) begin
       factor_phase_nxt = 1'b1;
-      squares_nxt = {1'b0, req_r.factor_squares};
+      squares_nxt = req_r.factor_squares;
       if (state_nxt == TW_LADDER && req_r.factor_squares != '0) state_nxt = TW_SQUARE;
-      rounds_nxt = (req_r.log_n > LOG_N_W'(LOG_ONCHIP)) ? ROUND_W'(LOG_ONCHIP) :
-          ROUND_W'(req_r.log_n);
+      rounds_nxt = ROUND_W'(req_r.log_n);
       round_nxt = '0;
       round_bit_nxt = ENTRY_W'(1'b1);
       k_nxt = '0;
@@ -629,8 +623,9 @@ module bnt_twiddle
   else $error("done held for more than a cycle");
 
   a_log_n :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> i_req.log_n != '0)
-  else $error("build request with log_n 0");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      accept |-> i_req.log_n != '0 && i_req.log_n <= LOG_N_W'(LOG_ONCHIP))
+  else $error("build request with log_n %0d", i_req.log_n);
 
   a_stream_buffer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
