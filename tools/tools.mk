@@ -10,6 +10,10 @@ SLANG ?= slang
 SIM_RUN = $(SIM_TOOL) sim --top $(1) --seed $(3) --two-state=random:$(3) \
   $(foreach module,$(2),--two-state-module $(module))
 
+# unit benches in four states, where unknown values must show
+# $(call SIM_PLAIN,top,seed) followed by files, -G and plusargs
+SIM_PLAIN = $(SIM_TOOL) sim --top $(1) --seed $(2)
+
 # top-level runs, filled in per case by dv/run_top.py
 TOP_SIM_BUILD =
 TOP_SIM_RUN = $(SIM_TOOL) sim -F rtl/bnt.f -f dv/tb/tb.f --top tb_top \
