@@ -27,6 +27,10 @@ MUL_MODULUS_256 := 0x73eda753299d7d483339d80809a1d80553bda402fffe5bfeffffffff000
 MUL_FILES := rtl/bnt_pkg.sv -F rtl/mont_mul.f dv/mul/bnt_mont_mul_tb.sv
 LANE_FILES := rtl/bnt_pkg.sv -F rtl/mont_mul.f -F rtl/datapath.f dv/lane/tb_lane.sv
 
+# the RAM wrapper maps arrays over 4,096 bits to the register-file macro models, for unit
+# benches and for top-level cases whose build sets macros
+RAM_MACRO_OPTIONS := +define+BNT_RAM_MACROS -F dv/macros/macros.f
+
 # top-level cases, all when empty, and those run under Verilator as well
 TOP_CASES ?=
 VERILATOR_CASES ?= sweep_w16_o6_l1 interrupt non_canonical_w16 bad_root_w16 axi_write_error
@@ -46,6 +50,7 @@ ASAP7_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 REQUIRED_TOOLS := $(SIM_TOOL) $(SYNTH_TOOL) $(VERILATOR) $(SLANG) $(PYTHON) $(CC)
 
 .PHONY: all check check-tools lint elab test test-model test-units test-mul test-top test-verilator \
+  test-macros test-agen-macros \
   synth synth-mul synth-lane mutants clean
 
 all: lint elab test
@@ -82,7 +87,8 @@ test: test-model test-units test-top
 test-model:
 	$(PYTHON) -m pytest -q dv/model
 
-test-units: test-mul test-lane test-twiddle test-agen test-dma test-reversal
+test-units: test-mul test-lane test-twiddle test-agen test-dma test-reversal test-macros \
+  test-agen-macros
 
 test-mul: $(addprefix test-mul-,$(MUL_WIDTHS))
 
@@ -154,6 +160,36 @@ test-agen-%:
 	  > $(BUILD)/agen/$*/sim.log 2>&1 || (tail -20 $(BUILD)/agen/$*/sim.log; false)
 	grep -E '^agen test passed: [1-9][0-9]* jobs' $(BUILD)/agen/$*/sim.log
 
+# The scratchpad in the register-file macro models: lanes, width, scratchpad size. To keep the
+# run time short, only jobs of the scratchpad's size run, which reach every row and column of
+# the macros, and of a few kinds.
+AGEN_MACRO_BUILDS := 4-256-8 2-32-11
+AGEN_MACRO_KINDS := dif dit_inverse_coset pointwise batch_dif_pre_post batch_coset_dif_post
+test-agen-macros: $(addprefix test-agen-macros-,$(AGEN_MACRO_BUILDS))
+
+test-agen-macros-%:
+	mkdir -p $(BUILD)/agen-macros/$*
+	$(eval words := $(subst -, ,$*))
+	$(PYTHON) dv/agen/agen_vectors.py --width $(word 2,$(words)) \
+	  --modulus $(MUL_MODULUS_$(word 2,$(words))) \
+	  --log-n $(word 3,$(words)) --kinds $(AGEN_MACRO_KINDS) --seed $(SEED) \
+	  --out $(BUILD)/agen-macros/$*/jobs.txt
+	$(call SIM_RUN,tb_agen,bnt_agen bnt_spad bnt_lane,$(SEED)) -F dv/agen/tb_agen_macros.f \
+	  $(RAM_MACRO_OPTIONS) \
+	  -GLANES=$(word 1,$(words)) -GFIELD_W=$(word 2,$(words)) -GLOG_ONCHIP=$(word 3,$(words)) \
+	  "-GMODULUS=256'h$(subst 0x,,$(MUL_MODULUS_$(word 2,$(words))))" \
+	  +jobs=$(BUILD)/agen-macros/$*/jobs.txt +seed=$(SEED) \
+	  > $(BUILD)/agen-macros/$*/sim.log 2>&1 || (tail -20 $(BUILD)/agen-macros/$*/sim.log; false)
+	grep -E '^agen test passed: [1-9][0-9]* jobs' $(BUILD)/agen-macros/$*/sim.log
+
+# register-file macro models alone, in four states so that a read of the address being
+# written shows as unknown
+test-macros:
+	mkdir -p $(BUILD)/macros
+	$(call SIM_PLAIN,tb_macros,$(SEED)) -F dv/macros/macros.f dv/macros/tb_macros.sv \
+	  > $(BUILD)/macros/sim.log 2>&1 || (tail -20 $(BUILD)/macros/sim.log; false)
+	grep -E '^macros: [1-9][0-9]* passed, 0 failed$$' $(BUILD)/macros/sim.log
+
 # dma: field width
 DMA_WIDTHS := 16 256
 test-dma: $(addprefix test-dma-,$(DMA_WIDTHS))
@@ -188,12 +224,12 @@ test-reversal-%:
 test-top:
 	$(PYTHON) dv/run_top.py --out $(BUILD)/top --jobs $(JOBS) --seed $(SEED) \
 	  --timeout $(CASE_TIMEOUT) --build "$(TOP_SIM_BUILD)" --run "$(TOP_SIM_RUN)" \
-	  $(if $(TOP_CASES),--only $(TOP_CASES))
+	  --macro-options "$(RAM_MACRO_OPTIONS)" $(if $(TOP_CASES),--only $(TOP_CASES))
 
 test-verilator:
 	$(PYTHON) dv/run_top.py --out $(BUILD)/top-verilator --jobs $(JOBS) --seed $(SEED) \
 	  --timeout $(CASE_TIMEOUT) --build "$(TOP_VLT_BUILD)" --run "$(TOP_VLT_RUN)" \
-	  --only $(VERILATOR_CASES)
+	  --macro-options "$(RAM_MACRO_OPTIONS)" --only $(VERILATOR_CASES)
 
 # synthesis, full size, slow corner
 synth: export SYNTH_TOP := bnt_top

@@ -49,7 +49,7 @@ Units
    * - ``bnt_twiddle``
      - root check, stage and factor tables, twiddle RAM
    * - ``bnt_ram_1r1w``
-     - RAM wrapper, behavioural in simulation and PDK macros in synthesis
+     - RAM wrapper, register-file macros for arrays over 4,096 bits
 
 Job flow
 --------
@@ -145,6 +145,38 @@ multiplier. The tables of a 2^12-point job take 4,352 cycles (measured by
 is placed in bank ``{e[2]^e[1], e[2]^e[0]}``. The lanes of an issue group
 then read distinct banks, or the same entry, which is read once and
 broadcast. A factor table holds one factor per scratchpad address.
+
+RAMs
+----
+
+Every RAM is a ``bnt_ram_1r1w`` with one read and one write port and read
+data one cycle after the read. An array over 4,096 bits is built from the
+ASAP7 register-file macros in synthesis, and in simulation when
+``BNT_RAM_MACROS`` is defined, with the macro models of ``dv/macros``.
+Smaller arrays, and every array in other simulations, are behavioural. The
+wrapper takes the deepest macro that the array fills (128 x 64, 64 x 64 or
+32 x 46), places columns of macros across the width and rows down the
+depth, and registers the read row to select the read data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Width x depth
+     - Instances
+   * - scratchpad bank
+     - ``FIELD_W`` x 2^(LOG_ONCHIP - 3)
+     - 16
+   * - twiddle bank
+     - ``FIELD_W`` x 2^(LOG_ONCHIP - 2)
+     - 8
+   * - factor stream powers
+     - ``FIELD_W`` x 64
+     - 1
+
+A read and a write of one address in the same cycle are undefined in the
+macros. The models return unknown read data for them, and the wrapper
+asserts that they never occur.
 
 Montgomery multiplier
 ---------------------

@@ -13,9 +13,9 @@ failure or watchdog expiry is seen.
 
 The cases run in the simulator (``make test-top``) and under Verilator
 (``make test-verilator`` for a short list, ``make coverage`` for the
-coverage list). The multiplier, lane, twiddle unit, address generator and
-DMA also have unit testbenches (``make test-units``), which are not part
-of the coverage figures below.
+coverage list). The multiplier, lane, twiddle unit, address generator,
+DMA and register-file macro models also have unit testbenches
+(``make test-units``), which are not part of the coverage figures below.
 
 Features and cases
 ------------------
@@ -54,6 +54,13 @@ Section names refer to the interface specification.
        16, 32, 64 and 256
      - Parameters
      - ``sweep_*``, ``random_*``
+   * - Scratchpad, twiddle and factor stream RAMs in the register-file
+       macro models, with every macro shape and one row, several rows
+       and several columns of macros, in resident and four-step jobs of
+       both layouts
+     - Parameters, Transform sizes and layouts
+     - ``macros_resident_w64_o10_l1``, ``macros_fs_w64_o10_l1``,
+       ``macros_w256_o8_l2``, ``make test-agen-macros``
    * - Bad root: not below p, bits above ``FIELD_W``, not primitive
      - Arithmetic, Job outcomes
      - ``bad_root``, ``bad_root_w16``, ``interrupt``
@@ -207,6 +214,46 @@ Every case sets the memory's read and write latency, its stall rate and
 reordering across IDs on its first script line, so backpressure and
 out-of-order responses are present in all of them.
 
+RAM macro builds
+~~~~~~~~~~~~~~~~
+
+A case whose build sets ``macros`` is built with ``BNT_RAM_MACROS`` and
+the macro models, and so are the address generator runs of
+``make test-agen-macros``. The builds below place every macro shape and
+each arrangement of the wrapper.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Scratchpad bank
+     - Twiddle bank
+     - Factor stream powers
+   * - ``macros_*_w64_o10_l1`` (1 lane, ``LOG_ONCHIP`` 10, 64 bits)
+     - 128 x 64, one macro
+     - 128 x 64, two rows
+     - behavioural (4,096 bits)
+   * - ``macros_w256_o8_l2`` (2 lanes, ``LOG_ONCHIP`` 8, 256 bits)
+     - 32 x 46, six columns
+     - 64 x 64, four columns
+     - 64 x 64, four columns
+   * - ``test-agen-macros-4-256-8`` (4 lanes, ``LOG_ONCHIP`` 8, 256 bits)
+     - 32 x 46, six columns
+     - model in the testbench
+     - none
+   * - ``test-agen-macros-2-32-11`` (2 lanes, ``LOG_ONCHIP`` 11, 32 bits)
+     - 128 x 64, two rows
+     - model in the testbench
+     - none
+
+The simulator runs ``bnt_top``, and the units of the address generator
+bench, in two states, so an unknown read of an address that is written in
+the same cycle would show there as a defined value. Such a read is caught
+by the wrapper's assertion instead. ``make test-macros`` runs the three
+models alone in four states and checks that this read returns unknown
+data, that the write still lands, and that reads, holds, masked writes and
+reads beside a write of another address return the stored data.
+
 Cover points
 ------------
 
@@ -315,8 +362,10 @@ written, and both arms of a ``?:``). The report counts them as follows.
 - A branch is a branch point, a case item or an ``else if`` arm. Each
   counts once and is covered when hit.
 - Code in a generate branch that no build elaborates has no points, so it
-  is in neither count. The macro mapping of ``bnt_ram_1r1w``, which is
-  elaborated only in synthesis, is such code.
+  is in neither count. The macro mapping of ``bnt_ram_1r1w`` is such
+  code, because it is elaborated only in synthesis and in the simulator
+  runs that define ``BNT_RAM_MACROS``, none of which is in the coverage
+  list.
 - Concurrent assertions and continuous assignments carry no points, so
   files made only of them (``bnt_top.sv``, ``bnt_lane_prefix_adder.sv``
   and the multiplier's leaf, low-half and product files) show no points.

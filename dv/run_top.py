@@ -30,6 +30,9 @@ def parse_args():
                         + " dv/model/gen_case.py {case} {out}")
     parser.add_argument("--build", default="", help="build command template")
     parser.add_argument("--run", required=True, help="run command template")
+    parser.add_argument("--macro-options", default="",
+                        help="build options of a case whose build sets macros, which maps "
+                             "the large RAMs to the register-file macro models")
     parser.add_argument("--known", default="dv/known_failures.txt")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--max-cycles", type=int, default=2_000_000,
@@ -88,7 +91,9 @@ class Case:
         self.verdict = None
         self.detail = ""
         self.figures = []
-        self.max_cycles = json.loads(path.read_text()).get("max_cycles")
+        case = json.loads(path.read_text())
+        self.max_cycles = case.get("max_cycles")
+        self.macros = bool(case.get("build", {}).get("macros", False))
 
 
 def generate(case, args):
@@ -111,6 +116,10 @@ def generate(case, args):
         if not sep or not name.isidentifier():
             return f"unparsed line in {params_files[0].name}: {line}"
         case.params.append(f"-G{name}={value}")
+    if case.macros:
+        if not args.macro_options:
+            return "the case builds with the macro models, and no --macro-options were given"
+        case.params.extend(shlex.split(args.macro_options))
     case.key = hashlib.sha1(" ".join(sorted(case.params)).encode()).hexdigest()[:12]
     return ""
 

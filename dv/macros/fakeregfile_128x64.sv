@@ -16,9 +16,13 @@ module fakeregfile_128x64 (
     if (wen_in) mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
   end
 
-  // read data holds while ren_in is low
+  // Read data holds while ren_in is low. A read of the address written in the same cycle
+  // returns unknown data, because the macro leaves it undefined.
   always_ff @(posedge rclk) begin
-    if (ren_in) rdata_out <= mem[raddr_in];
+    if (ren_in) begin
+      if (wen_in && raddr_in == waddr_in) rdata_out <= 'x;
+      else rdata_out <= mem[raddr_in];
+    end
   end
 
 endmodule

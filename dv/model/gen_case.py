@@ -8,7 +8,9 @@ A case is a JSON object:
 
   build      lanes, log_onchip, field_w, optional modulus (hex) and
              max_log_n (the expected CAPS.MAX_LOG_N, default
-             min(24, two-adicity, 3 * log_onchip - 6))
+             min(24, two-adicity, 3 * log_onchip - 6)), and macros (true
+             builds the RAMs over 4,096 bits from the register-file macro
+             models, read by dv/run_top.py)
   seed       seed of the source data
   config     initial memory behaviour [rd_latency, wr_latency, stall_pct, reorder, seed]
   ring       {"base": hex, "size": n}, programmed before the first step
