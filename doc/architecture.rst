@@ -56,7 +56,7 @@ Units
    * - ``bnt_twiddle``
      - root check, stage and factor tables, twiddle RAM
    * - ``bnt_ram_1r1w``
-     - RAM wrapper, behavioural in simulation and PDK macros in synthesis
+     - RAM wrapper, register-file macros for arrays over 4,096 bits
 
 Job flow
 --------
@@ -153,6 +153,38 @@ is placed in bank ``{e[2]^e[1], e[2]^e[0]}``. The lanes of an issue group
 then read distinct banks, or the same entry, which is read once and
 broadcast. A factor table holds one factor per scratchpad address.
 
+RAMs
+----
+
+Every RAM is a ``bnt_ram_1r1w`` with one read and one write port and read
+data one cycle after the read. An array over 4,096 bits is built from the
+ASAP7 register-file macros in synthesis, and in simulation when
+``BNT_RAM_MACROS`` is defined, with the macro models of ``dv/macros``.
+Smaller arrays, and every array in other simulations, are behavioural. The
+wrapper takes the deepest macro that the array fills (128 x 64, 64 x 64 or
+32 x 46), places columns of macros across the width and rows down the
+depth, and registers the read row to select the read data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Width x depth
+     - Instances
+   * - scratchpad bank
+     - ``FIELD_W`` x 2^(LOG_ONCHIP - 3)
+     - 16
+   * - twiddle bank
+     - ``FIELD_W`` x 2^(LOG_ONCHIP - 2)
+     - 8
+   * - factor stream powers
+     - ``FIELD_W`` x 64
+     - 1
+
+A read and a write of one address in the same cycle are undefined in the
+macros. The models return unknown read data for them, and the wrapper
+asserts that they never occur.
+
 Montgomery multiplier
 ---------------------
 
@@ -169,12 +201,21 @@ correct form.
 Each leaf tile resolves its own product with a carry-propagate add before
 the 125 signed leaf terms are recombined in one compressor tree, which
 halves the rows of that tree. A pipeline stage holds four levels of 3:2
-compressors or one carry-propagate add of up to 64 bits, built as a
-Kogge-Stone prefix adder. The Karatsuba half sums and the leaf product adds
-take chunks of at most 48 bits a stage. Synthesis trades the spare time of
-a prefix adder for area and builds adds that nearly fill a stage as carry
-chains, which is why the chunks are this short. The latency is 34 cycles at
-every field width, and narrow builds pad their output to it.
+compressors or one chunk of a carry-propagate add. An add that takes one
+stage is a single Kogge-Stone prefix adder of up to 64 bits. An add over
+several stages (``bnt_mul_adder``) adds its first 16 bits directly in the
+first stage and splits the rest evenly over the later stages. Each later
+chunk is a carry-select add of blocks of at most 16 bits. The block sums
+with a carry in of zero and of one are computed by prefix adders and
+registered one stage ahead, so the chunk's own stage only selects them
+with the incoming carry. An add takes one stage for every 64 bits, and the
+Karatsuba half sums and the leaf product adds one for every 48 bits.
+Synthesis trades the spare time of a prefix adder for area and builds adds
+that nearly fill a stage as carry chains. It built a 64-bit chunk as one
+ripple of full adders, also when the chunk was written as a one-stage
+carry-select add, and the register between block sums and select prevents
+that. The latency is 34 cycles at every field width, and narrow builds pad
+their output to it.
 
 The lane registers its operands from the scratchpad, and its modular add
 and subtract run in six chunks of about 43 bits with a final select stage.
@@ -221,9 +262,12 @@ Every pass has N / 2^LOG_ONCHIP batches of one buffer each.
 
 The lanes run the stages of the axis transform on every transform of the
 buffer (``log_m`` stages on 2^(LOG_ONCHIP - log_m) transforms), with the
-stage tables of the axis root w^(N / 2^log_m). The twiddle unit squares
-the job root down to that root before it builds the tables, so the root
-check of every pass compares w^(N/2) with -1.
+stage tables of the axis root w^(N / 2^log_m). The table request of a
+pass carries ``log_m`` and the number of squares (``pre_squares``), and the
+twiddle unit squares the job root down to the axis root before it builds
+the tables, so the root check of every pass compares w^(N/2) with -1. A
+table request never has more than 2^LOG_ONCHIP entries, and the twiddle
+unit asserts that.
 
 The inter-pass twiddles are applied in the column passes, after the stages
 of a forward job (post-scale) and before the stages of an inverse job
