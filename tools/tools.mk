@@ -31,3 +31,6 @@ ELAB_LINT = $(SYNTH_TOOL) lint --top bnt_top --rules chip --no-latches \
 
 # synthesis, settings passed as SYNTH_* variables in the environment
 SYNTH = $(SYNTH_TOOL) tools/synth.tcl
+
+# a compile error in a simulation log, which makes a mutant no kill
+SIM_COMPILE_ERROR = ^\S+\.s?vh?:[0-9]+: error: 
