@@ -46,7 +46,7 @@ ASAP7_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 REQUIRED_TOOLS := $(SIM_TOOL) $(SYNTH_TOOL) $(VERILATOR) $(SLANG) $(PYTHON) $(CC)
 
 .PHONY: all check check-tools lint elab test test-model test-units test-mul test-top test-verilator \
-  synth synth-mul synth-lane mutants clean
+  synth synth-mul synth-lane mutants mutants-seek clean
 
 all: lint elab test
 
@@ -228,8 +228,15 @@ synth-lane:
 	  $(addprefix $(CURDIR)/rtl/lane/,bnt_lane_delay.sv bnt_lane_addsub.sv bnt_lane.sv) > $(SYNTH_FILES)
 	$(SYNTH) 2>&1 | tee $(SYNTH_OUT)/synth.log; exit $${PIPESTATUS[0]}
 
+MUTANT_ARGS = --build $(BUILD)/mutants --jobs $(JOBS) --sim-run "$(TOP_SIM_RUN)" \
+  --compile-error '$(SIM_COMPILE_ERROR)'
+
 mutants:
-	$(PYTHON) mutants/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS)
+	$(PYTHON) mutants/mutants.py run $(MUTANT_ARGS)
+
+# fill in the test of every row drawn without one
+mutants-seek:
+	$(PYTHON) mutants/mutants.py seek $(MUTANT_ARGS)
 
 # long runs, not part of check
 LONG_TIMEOUT ?= 259200

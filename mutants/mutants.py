@@ -1,8 +1,14 @@
 #!/usr/bin/env python3
 """Deliberate one-line RTL faults for measuring the tests.
 
-  mutants.py draw UNIT COUNT   draw lines of a unit with shuf and add rows to table.csv
-  mutants.py run               apply each row to a copy of the tree and run its test
+  mutants.py count               lines of logic, rows and the rows a unit should have
+  mutants.py draw UNIT COUNT     draw lines of a unit with shuf and add rows to table.csv
+  mutants.py follow              move rows to the line that now holds their old text
+  mutants.py seek [ID ...]       find the narrowest test that kills each row without one
+  mutants.py run [--ids ID ...]  apply each row to a copy of the tree and run its test
+
+A row's test is a make target of a unit bench (test-mul-16) or one top-level case
+(case:NAME).
 """
 
 import argparse
@@ -11,10 +17,12 @@ import csv
 import hashlib
 import random
 import re
+import shlex
 import shutil
 import subprocess
 import sys
 import tempfile
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
@@ -24,27 +32,52 @@ HEADING = ("# Deliberate test bugs. Each row is one fault planted in a copy of t
 WAIVERS = ROOT / "mutants" / "waivers.csv"
 MAX_WAIVERS = 2
 FIELDS = ["id", "unit", "file", "line", "operator", "old", "new", "test"]
+LINES_PER_ROW = 100
 
 MUL_FILES = ["rtl/bnt_pkg.sv", "-F", "rtl/mont_mul.f"]
 LANE_FILES = MUL_FILES + ["-F", "rtl/datapath.f"]
 TOP_FILES = ["-F", "rtl/bnt.f"]
 
-# unit: (kind, files drawn from, default test, top and files of the build check)
+# unit benches in the order they are tried, cheapest first
+MUL_BENCHES = [f"test-mul-{width}" for width in (16, 32, 64, 256)]
+LANE_BENCHES = [f"test-lane-{width}" for width in (16, 32, 64, 256)]
+TWIDDLE_BENCHES = [f"test-twiddle-{build}" for build in ("16-6", "64-4", "32-8", "256-12")]
+AGEN_BENCHES = [f"test-agen-{build}" for build in ("1-16-6", "4-16-6", "2-32-6", "4-256-5")] + [
+    "test-agen-perf"]
+REVERSAL_BENCHES = [f"test-reversal-{log}" for log in (4, 5, 6, 7, 8)] + ["test-reversal-rate"]
+DMA_BENCHES = ["test-dma-16", "test-dma-256"] + REVERSAL_BENCHES
+
+
+class Unit:
+    def __init__(self, kind, patterns, benches, build):
+        self.kind = kind
+        self.patterns = patterns
+        self.benches = benches
+        self.build = build
+
+
+# A file belongs to the first unit whose pattern matches it, so a new file in rtl/seq joins
+# the sequencer unless a unit above claims it.
 UNITS = {
-    "mul": ("datapath", ["rtl/mul/*.sv"], "test-mul", ("bnt_mont_mul", MUL_FILES)),
-    "lane": ("datapath", ["rtl/lane/*.sv"], "test-lane", ("bnt_lane", LANE_FILES)),
-    "twiddle": ("datapath", ["rtl/twiddle/*.sv"], "test-twiddle", ("bnt_top", TOP_FILES)),
-    "spad": ("datapath", ["rtl/spad/*.sv"], "test-agen", ("bnt_top", TOP_FILES)),
-    "csr": ("control", ["rtl/csr/*.sv"], "test-top", ("bnt_top", TOP_FILES)),
-    "cmd_queue": ("control", ["rtl/cmdq/*.sv"], "test-top", ("bnt_top", TOP_FILES)),
-    "seq": ("control", ["rtl/seq/*.sv"], "test-top", ("bnt_top", TOP_FILES)),
-    "agen": ("control", ["rtl/agen/*.sv"], "test-agen", ("bnt_top", TOP_FILES)),
-    "dma": ("control", ["rtl/dma/*.sv"], "test-dma", ("bnt_top", TOP_FILES)),
-    "fourstep": ("control", ["rtl/seq/bnt_seq_fourstep.sv", "rtl/seq/bnt_seq_fourstep_req.sv"],
-                 "case:fs_o6_w16_l4", ("bnt_top", TOP_FILES)),
-    "bitrev": ("control", ["rtl/seq/bnt_seq_bitrev.sv"], "test-reversal", ("bnt_top", TOP_FILES)),
-    "stream": ("datapath", ["rtl/twiddle/bnt_twiddle_stream.sv"], "test-twiddle",
-               ("bnt_top", TOP_FILES)),
+    "fourstep": Unit("control", ["rtl/seq/bnt_seq_fourstep*.sv"], [], ("bnt_top", TOP_FILES)),
+    "bitrev": Unit("control", ["rtl/seq/bnt_seq_bitrev.sv"], REVERSAL_BENCHES,
+                   ("bnt_top", TOP_FILES)),
+    "seq": Unit("control", ["rtl/seq/*.sv"], [], ("bnt_top", TOP_FILES)),
+    "cmd_queue": Unit("control", ["rtl/cmdq/*.sv"], [], ("bnt_top", TOP_FILES)),
+    "csr": Unit("control", ["rtl/csr/*.sv"], [], ("bnt_top", TOP_FILES)),
+    "dma": Unit("control", ["rtl/dma/*.sv"], DMA_BENCHES, ("bnt_top", TOP_FILES)),
+    "agen": Unit("control", ["rtl/agen/*.sv"], AGEN_BENCHES, ("bnt_top", TOP_FILES)),
+    "common": Unit("control", ["rtl/common/*.sv"], REVERSAL_BENCHES + AGEN_BENCHES,
+                   ("bnt_top", TOP_FILES)),
+    "top": Unit("control", ["rtl/bnt_top.sv"], [], ("bnt_top", TOP_FILES)),
+    "mul": Unit("datapath", ["rtl/mul/*.sv"], MUL_BENCHES, ("bnt_mont_mul", MUL_FILES)),
+    "lane": Unit("datapath", ["rtl/lane/*.sv"], LANE_BENCHES, ("bnt_lane", LANE_FILES)),
+    "stream": Unit("datapath", ["rtl/twiddle/bnt_twiddle_stream.sv"], TWIDDLE_BENCHES,
+                   ("bnt_top", TOP_FILES)),
+    "twiddle": Unit("datapath", ["rtl/twiddle/*.sv"], TWIDDLE_BENCHES, ("bnt_top", TOP_FILES)),
+    "spad": Unit("datapath", ["rtl/spad/*.sv"], AGEN_BENCHES + REVERSAL_BENCHES,
+                 ("bnt_top", TOP_FILES)),
+    "pkg": Unit("datapath", ["rtl/*_pkg.sv"], [], ("bnt_top", TOP_FILES)),
 }
 
 # lines that belong to declarations, assertions or simulation only
@@ -145,16 +178,31 @@ OPERATORS = {
 }
 
 
+# units and their files
+
+def owners():
+    owner = {}
+    for unit, entry in UNITS.items():
+        for pattern in entry.patterns:
+            for path in sorted(ROOT.glob(pattern)):
+                owner.setdefault(path.relative_to(ROOT).as_posix(), unit)
+    return owner
+
+
 def unit_files(unit):
-    files = []
-    for pattern in UNITS[unit][1]:
-        files.extend(sorted(ROOT.glob(pattern)))
-    return [path.relative_to(ROOT).as_posix() for path in files]
+    return sorted(name for name, owner in owners().items() if owner == unit)
 
 
-def candidates(unit):
+def logic_lines(name):
+    return sum(1 for line in (ROOT / name).read_text().splitlines()
+               if line.strip() and not line.strip().startswith("//"))
+
+
+def candidates(unit, only_files=None):
     rows = []
     for name in unit_files(unit):
+        if only_files and name not in only_files:
+            continue
         lines = (ROOT / name).read_text().splitlines()
         for number, line in enumerate(lines, 1):
             code = code_of(line)
@@ -168,6 +216,8 @@ def candidates(unit):
                 rows.append(f"{name}:{number}")
     return rows
 
+
+# the table
 
 def read_table():
     if not TABLE.exists():
@@ -184,10 +234,40 @@ def write_table(rows):
         writer.writerows(rows)
 
 
+def read_waivers():
+    waivers = {}
+    if WAIVERS.exists():
+        with open(WAIVERS, newline="") as handle:
+            for row in csv.DictReader(line for line in handle if not line.startswith("#")):
+                waivers[row["id"]] = row["reason"]
+    return waivers
+
+
+def count(args):
+    rows = read_table()
+    listed = owners()
+    unowned = sorted(path.relative_to(ROOT).as_posix() for path in ROOT.glob("rtl/**/*.sv")
+                     if path.relative_to(ROOT).as_posix() not in listed)
+    total_lines = total_rows = control_rows = 0
+    print(f"{'unit':<10} {'kind':<9} {'lines':>6} {'rows':>5} {'due':>4}")
+    for unit, entry in UNITS.items():
+        lines = sum(logic_lines(name) for name in unit_files(unit))
+        present = sum(1 for row in rows if row["unit"] == unit)
+        due = max(round(lines / LINES_PER_ROW) - present, 0)
+        print(f"{unit:<10} {entry.kind:<9} {lines:>6} {present:>5} {due:>4}")
+        total_lines += lines
+        total_rows += present
+        control_rows += present if entry.kind == "control" else 0
+    print(f"{'all':<10} {'':<9} {total_lines:>6} {total_rows:>5}, {control_rows} in control logic")
+    for name in unowned:
+        print(f"mutants: {name} belongs to no unit")
+    return 1 if unowned else 0
+
+
 def draw(args):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
-    pool = [entry for entry in candidates(args.unit)
+    pool = [entry for entry in candidates(args.unit, args.files)
             if tuple(entry.rsplit(":", 1)) not in taken]
     if len(pool) < args.count:
         sys.exit(f"mutants: {args.unit} has {len(pool)} candidate lines, {args.count} asked")
@@ -210,18 +290,54 @@ def draw(args):
         usable = [op for op, function in OPERATORS.items() if function(code) not in (None, code)]
         operator = choice.choice(usable)
         new_code = OPERATORS[operator](code)
+
+        # the test is left empty for seek to fill in
         rows.append({
             "id": str(next_id), "unit": args.unit, "file": name, "line": number,
-            "operator": operator, "old": code.strip(), "new": new_code.strip(),
-            "test": UNITS[args.unit][2],
+            "operator": operator, "old": code.strip(), "new": new_code.strip(), "test": "",
         })
         next_id += 1
     write_table(rows)
     print(f"mutants: {len(drawn)} rows added for {args.unit}")
 
 
+def follow(args):
+    rows = read_table()
+    kept = []
+    for row in rows:
+        old_number = int(row["line"])
+        names = [row["file"]] + [name for name in unit_files(row["unit"]) if name != row["file"]]
+        found = None
+        for name in names:
+            path = ROOT / name
+            if not path.exists():
+                continue
+            matches = [number for number, line in enumerate(path.read_text().splitlines(), 1)
+                       if code_of(line).strip() == row["old"]]
+            if matches:
+                found = (name, min(matches, key=lambda number: abs(number - old_number)))
+                if len(matches) > 1:
+                    print(f"mutants: {row['id']} matches {len(matches)} lines of {name}, "
+                          f"the nearest is taken")
+                break
+        if found is None:
+            print(f"mutants: {row['id']} gone: {row['file']}:{row['line']} {row['old']}")
+            if not args.keep_gone:
+                continue
+        elif found != (row["file"], row["line"]) and found != (row["file"], str(old_number)):
+            print(f"mutants: {row['id']} moved: {row['file']}:{row['line']} -> "
+                  f"{found[0]}:{found[1]}")
+            row["file"], row["line"] = found[0], str(found[1])
+        kept.append(row)
+    write_table(kept)
+
+
+# running
+
 def apply(row, tree):
     path = tree / row["file"]
+    if not path.exists():
+        return False
     lines = path.read_text().splitlines(True)
     index = int(row["line"]) - 1
     if index >= len(lines) or code_of(lines[index]).strip() != row["old"]:
@@ -234,33 +350,131 @@ def apply(row, tree):
     return True
 
 
-def run_one(row, args):
-    tree = Path(args.build) / f"m{row['id']}"
+def make_tree(row, build):
+    tree = Path(build) / f"m{row['id']}"
     if tree.exists():
         shutil.rmtree(tree)
     shutil.copytree(ROOT, tree, ignore=shutil.ignore_patterns(".git", "build", "__pycache__"))
     if not apply(row, tree):
-        return "line gone"
-    top, files = UNITS[row["unit"]][3]
+        return tree, "line gone"
+    top, files = UNITS[row["unit"]].build
     check = subprocess.run(["slang", "--top", top, *files], cwd=tree,
                            capture_output=True, text=True)
-    if check.returncode != 0:
-        return "does not build"
+    return tree, "" if check.returncode == 0 else "does not build"
 
-    # a test named case:NAME is one top-level case
-    target = [row["test"]]
-    if row["test"].startswith("case:"):
-        target = ["test-top", f"TOP_CASES={row['test'][5:]}"]
-    log = tree / "mutant.log"
-    with open(log, "w") as handle:
-        try:
-            result = subprocess.run(["make", f"BUILD={tree / 'build'}", f"PYTHON={sys.executable}",
-                                     "JOBS=2", *target],
-                                    cwd=tree, stdout=handle, stderr=subprocess.STDOUT,
-                                    timeout=args.timeout)
-        except subprocess.TimeoutExpired:
-            return "time-out"
-    return "killed" if result.returncode != 0 else "survived"
+
+class Runner:
+    """Runs tests in a tree. Top-level cases reuse the scripts generated once from the
+    unchanged tree, which must pass them, and benches are checked there first as well."""
+
+    def __init__(self, args):
+        self.args = args
+        self.build = Path(args.build).resolve()
+        self.golden = self.build / "golden"
+        self.compile_error = re.compile(args.compile_error, re.MULTILINE)
+        self.case_seconds = {}
+        self.bench_seconds = {}
+
+    def make(self, tree, target, out):
+        log = out / "make.log"
+        command = ["make", f"BUILD={out}", f"PYTHON={sys.executable}", "JOBS=1", target]
+        start = time.monotonic()
+        with open(log, "w") as handle:
+            try:
+                result = subprocess.run(command, cwd=tree, stdout=handle,
+                                        stderr=subprocess.STDOUT, timeout=self.args.timeout)
+            except subprocess.TimeoutExpired:
+                return "time-out", time.monotonic() - start
+        seconds = time.monotonic() - start
+        if result.returncode == 0:
+            return "passed", seconds
+        logs = [log] + sorted(out.rglob("*.log"))
+        if any(self.compile_error.search(path.read_text(errors="replace")) for path in logs):
+            return "does not build", seconds
+        return "failed", seconds
+
+    def cases(self, tree, names, out, generate):
+        """Run top-level cases; return {name: (outcome, seconds)}."""
+        gen = []
+        if not generate:
+            gen = ["--gen", f"cp -rT {shlex.quote(str(self.golden / 'top' / 'cases'))}/{{name}} {{out}}"]
+        command = [sys.executable, "dv/run_top.py", "--out", str(out), "--jobs",
+                   str(self.args.jobs if generate else 1), "--timeout", str(self.args.timeout),
+                   "--run", self.args.sim_run, *gen, "--only", *names]
+        subprocess.run(command, cwd=tree, stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT)
+        results = {}
+        table = out / "results.csv"
+        if table.exists():
+            for row in csv.DictReader(table.read_text().splitlines()):
+                results[row["case"]] = (row["verdict"], float(row["seconds"]))
+        outcomes = {}
+        for name in names:
+            verdict, seconds = results.get(name, ("missing", 0.0))
+            log = out / "cases" / name / "sim.log"
+            text = log.read_text(errors="replace") if log.exists() else ""
+            if verdict == "pass":
+                outcomes[name] = ("passed", seconds)
+            elif verdict == "fail" and self.compile_error.search(text):
+                outcomes[name] = ("does not build", seconds)
+            elif verdict == "fail" and seconds >= self.args.timeout - 1:
+                outcomes[name] = ("time-out", seconds)
+            elif verdict == "fail" and text:
+                outcomes[name] = ("failed", seconds)
+            else:
+                outcomes[name] = ("no result", seconds)
+        return outcomes
+
+    def prepare(self, tests):
+        """Run the given tests on the unchanged tree; return the ones that do not pass."""
+        names = sorted({test[5:] for test in tests if test.startswith("case:")})
+        benches = sorted({test for test in tests if test and not test.startswith("case:")})
+        broken = []
+        if names:
+            for name, (outcome, seconds) in self.cases(ROOT, names, self.golden / "top",
+                                                       True).items():
+                self.case_seconds[name] = seconds
+                if outcome != "passed":
+                    broken.append(f"case:{name}")
+
+        def clean(target):
+            out = self.golden / "benches" / target
+            out.mkdir(parents=True, exist_ok=True)
+            return self.make(ROOT, target, out)
+
+        with concurrent.futures.ThreadPoolExecutor(max_workers=self.args.jobs) as pool:
+            for target, (outcome, seconds) in zip(benches, pool.map(clean, benches)):
+                self.bench_seconds[target] = seconds
+                if outcome != "passed":
+                    broken.append(target)
+        return broken
+
+    def seconds(self, test):
+        if test.startswith("case:"):
+            return self.case_seconds.get(test[5:], 0.0)
+        return self.bench_seconds.get(test, 0.0)
+
+    def test(self, tree, test, out):
+        """Run one test in a mutant tree: killed, survived, does not build, time-out."""
+        out.mkdir(parents=True, exist_ok=True)
+        if test.startswith("case:"):
+            outcome, _ = self.cases(tree, [test[5:]], out, False)[test[5:]]
+        else:
+            outcome, _ = self.make(tree, test, out)
+        return {"passed": "survived", "failed": "killed"}.get(outcome, outcome)
+
+
+def run_one(row, runner, broken):
+    if not row["test"]:
+        return "no test"
+    if row["test"] in broken:
+        return "test fails unchanged"
+    tree, problem = make_tree(row, runner.build)
+    if problem:
+        return problem
+    outcome = runner.test(tree, row["test"], tree / "run")
+    if outcome in ("killed", "survived") and not runner.args.keep:
+        shutil.rmtree(tree, ignore_errors=True)
+    return outcome
 
 
 def run(args):
@@ -269,15 +483,24 @@ def run(args):
         rows = [row for row in rows if row["id"] in args.ids]
     if not rows:
         sys.exit("mutants: no rows to run")
-    Path(args.build).mkdir(parents=True, exist_ok=True)
+    runner = Runner(args)
+    runner.build.mkdir(parents=True, exist_ok=True)
+    broken = runner.prepare([row["test"] for row in rows])
+    for test in broken:
+        print(f"mutants: {test} does not pass on the unchanged tree")
+
+    # the longest runs start first, so the last ones to finish are short
+    order = sorted(rows, key=lambda row: -runner.seconds(row["test"]))
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        outcomes = list(pool.map(lambda row: run_one(row, args), rows))
+        results = dict(zip((row["id"] for row in order),
+                           pool.map(lambda row: run_one(row, runner, broken), order)))
+    outcomes = [results[row["id"]] for row in rows]
     counts = {}
     for row, outcome in zip(rows, outcomes):
         counts[outcome] = counts.get(outcome, 0) + 1
         print(f"{row['id']:>3} {row['unit']:<10} {row['file']}:{row['line']} "
               f"{row['operator']:<18} {row['test']}: {outcome}")
-    print("mutants: " + ", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items())))
+    print("mutants: " + ", ".join(f"{number} {outcome}" for outcome, number in sorted(counts.items())))
 
     # a survivor passes only when it is waived with a reason, two at the most
     waivers = read_waivers()
@@ -291,30 +514,91 @@ def run(args):
     return 0 if counts.get("killed", 0) + len(waived) == len(rows) else 1
 
 
-def read_waivers():
-    waivers = {}
-    if WAIVERS.exists():
-        with open(WAIVERS, newline="") as handle:
-            for row in csv.DictReader(line for line in handle if not line.startswith("#")):
-                waivers[row["id"]] = row["reason"]
-    return waivers
+def seek(args):
+    """Try a row's unit benches, then the top-level cases from the shortest, and write the
+    first test that kills it into the table."""
+    rows = read_table()
+    wanted = [row for row in rows if (row["id"] in args.ids if args.ids else not row["test"])]
+    if not wanted:
+        print("mutants: every row has a test")
+        return 0
+    runner = Runner(args)
+    runner.build.mkdir(parents=True, exist_ok=True)
+    names = args.cases or sorted(path.stem for path in (ROOT / "dv/tests/cases").glob("*.json"))
+    benches = sorted({bench for row in wanted for bench in UNITS[row["unit"]].benches})
+    broken = set(runner.prepare(benches))
+    cases = []
+    found = {}
+    for row in wanted:
+        tree, problem = make_tree(row, runner.build)
+        if problem:
+            print(f"mutants: {row['id']} {problem}")
+            continue
+        tests = [bench for bench in UNITS[row["unit"]].benches if bench not in broken]
+        killer = None
+        start = 0
+        with_cases = False
+        while True:
+            if start >= len(tests) and not with_cases:
+
+                # the cases run unchanged once, the first time a row gets past the benches
+                if not cases:
+                    broken |= set(runner.prepare([f"case:{name}" for name in names]))
+                    cases = sorted((name for name in names if f"case:{name}" not in broken),
+                                   key=lambda name: runner.case_seconds[name])
+                tests += [f"case:{name}" for name in cases]
+                with_cases = True
+            batch = tests[start:start + args.jobs]
+            if not batch:
+                break
+            start += args.jobs
+            outs = [tree / "seek" / test.replace(":", "-") for test in batch]
+            with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+                outcomes = list(pool.map(lambda pair: runner.test(tree, *pair), zip(batch, outs)))
+            kills = [test for test, outcome in zip(batch, outcomes) if outcome == "killed"]
+            if kills:
+                killer = kills[0]
+                break
+        print(f"mutants: {row['id']} {row['file']}:{row['line']}: "
+              f"{'killed by ' + killer if killer else 'survived every test tried'}", flush=True)
+        if killer:
+            found[row["id"]] = killer
+            shutil.rmtree(tree, ignore_errors=True)
+            for entry in rows:
+                entry["test"] = found.get(entry["id"], entry["test"])
+            write_table(rows)
+    return 0 if len(found) == len(wanted) else 1
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__,
                                      formatter_class=argparse.RawDescriptionHelpFormatter)
     commands = parser.add_subparsers(dest="command", required=True)
+    commands.add_parser("count")
     draw_parser = commands.add_parser("draw")
     draw_parser.add_argument("unit", choices=sorted(UNITS))
     draw_parser.add_argument("count", type=int)
     draw_parser.add_argument("--seed", type=int, default=1)
-    run_parser = commands.add_parser("run")
-    run_parser.add_argument("--build", default=str(ROOT / "build" / "mutants"))
-    run_parser.add_argument("--jobs", type=int, default=2)
-    run_parser.add_argument("--timeout", type=int, default=1200)
-    run_parser.add_argument("--ids", nargs="*", default=[])
+    draw_parser.add_argument("--files", nargs="*", default=[], help="draw from these files only")
+    follow_parser = commands.add_parser("follow")
+    follow_parser.add_argument("--keep-gone", action="store_true")
+    for name in ("run", "seek"):
+        sub = commands.add_parser(name)
+        sub.add_argument("--build", default=str(ROOT / "build" / "mutants"))
+        sub.add_argument("--jobs", type=int, default=2)
+        sub.add_argument("--timeout", type=int, default=1200, help="seconds of one test")
+        sub.add_argument("--sim-run", required=True, help="run template of top-level cases")
+        sub.add_argument("--compile-error", required=True,
+                         help="pattern of a compile error in a simulation log")
+        sub.add_argument("--keep", action="store_true", help="keep the trees of finished rows")
+        if name == "run":
+            sub.add_argument("--ids", nargs="*", default=[])
+        else:
+            sub.add_argument("ids", nargs="*")
+            sub.add_argument("--cases", nargs="*", default=[], help="cases to try")
     args = parser.parse_args()
-    return draw(args) if args.command == "draw" else run(args)
+    return {"count": count, "draw": draw, "follow": follow, "run": run, "seek": seek}[
+        args.command](args)
 
 
 if __name__ == "__main__":
