@@ -3,7 +3,8 @@
 once per parameter set, simulate, and count the cases that pass.
 
 The build and run commands are templates from the Makefile. Their fields
-{params}, {build}, {seed}, {script} and {max_cycles} are filled in per case.
+{params}, {build}, {seed}, {script} and {max_cycles} are filled in per case,
+and the generator's {case}, {name} and {out}.
 """
 
 import argparse
@@ -15,6 +16,7 @@ import re
 import shlex
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 RESULT_LINE = re.compile(r"^tb: (\d+) passed, (\d+) failed\s*$", re.MULTILINE)
@@ -88,12 +90,14 @@ class Case:
         self.verdict = None
         self.detail = ""
         self.figures = []
+        self.seconds = 0.0
         self.max_cycles = json.loads(path.read_text()).get("max_cycles")
 
 
 def generate(case, args):
     case.dir.mkdir(parents=True, exist_ok=True)
-    command = expand(args.gen, {"case": str(case.path), "out": str(case.dir)}, [])
+    fields = {"case": str(case.path), "name": case.name, "out": str(case.dir)}
+    command = expand(args.gen, fields, [])
     code, text = run_logged(command, case.dir / "gen.log", args.timeout)
     if code != 0:
         return f"generator failed ({'time-out' if code is None else code})"
@@ -121,7 +125,9 @@ def build(key, params, args, out):
     if not args.build:
         return ""
     command = expand(args.build, {"build": str(folder)}, params)
+    start = time.monotonic()
     code, _ = run_logged(command, folder / "build.log", args.timeout)
+    print(f"build {key}: {time.monotonic() - start:.0f} s", flush=True)
     if code != 0:
         return f"build failed ({'time-out' if code is None else code}), see {folder}/build.log"
     return ""
@@ -135,7 +141,9 @@ def simulate(case, args, out):
         "max_cycles": str(case.max_cycles or args.max_cycles),
     }
     command = expand(args.run, fields, case.params)
+    start = time.monotonic()
     code, text = run_logged(command, case.dir / "sim.log", args.timeout)
+    case.seconds = time.monotonic() - start
     case.figures = [match.group(0) for match in FIGURE_LINE.finditer(text)]
     results = RESULT_LINE.findall(text)
     if code is None:
@@ -196,7 +204,7 @@ def main():
         tag = case.verdict
         if case.name in known:
             tag = "known-fail" if case.verdict == "fail" else "pass, listed as known failure"
-        print(f"{case.name}: {tag}: {case.detail}")
+        print(f"{case.name}: {tag}: {case.detail} ({case.seconds:.0f} s)")
         for figure in case.figures:
             print(f"  {figure}")
         if case.verdict == "pass":
@@ -205,6 +213,10 @@ def main():
             failed += 1
             if case.name not in known:
                 unexpected.append(case.name)
+    with open(out / "results.csv", "w") as handle:
+        handle.write("case,verdict,seconds\n")
+        for case in cases:
+            handle.write(f"{case.name},{case.verdict},{case.seconds:.1f}\n")
     print(f"test: {passed} passed, {failed} failed")
     if unexpected:
         print(f"run_top: failures not in {args.known}: {' '.join(unexpected)}")
