@@ -9,6 +9,7 @@ and the generator's {case}, {name} and {out}.
 
 import argparse
 import concurrent.futures
+import csv
 import hashlib
 import json
 import os
@@ -16,6 +17,7 @@ import re
 import shlex
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -66,17 +68,20 @@ def expand(template, fields, params):
 
 
 def run_logged(command, log, timeout):
-    """Run a command into a log file; return (exit code or None on time-out, text)."""
+    """Run a command into a log file; return (exit code or None on time-out, text, CPU
+    seconds)."""
+    expired = []
     with open(log, "w") as handle:
         handle.write(" ".join(shlex.quote(word) for word in command) + "\n")
         handle.flush()
-        try:
-            done = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT,
-                                  timeout=timeout)
-            code = done.returncode
-        except subprocess.TimeoutExpired:
-            code = None
-    return code, Path(log).read_text(errors="replace")
+        process = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT)
+        timer = threading.Timer(timeout, lambda: (expired.append(True), process.kill()))
+        timer.start()
+        _, status, usage = os.wait4(process.pid, 0)
+        timer.cancel()
+        process.returncode = os.waitstatus_to_exitcode(status)
+    code = None if expired else process.returncode
+    return code, Path(log).read_text(errors="replace"), usage.ru_utime + usage.ru_stime
 
 
 class Case:
@@ -91,6 +96,7 @@ class Case:
         self.detail = ""
         self.figures = []
         self.seconds = 0.0
+        self.cpu = 0.0
         self.max_cycles = json.loads(path.read_text()).get("max_cycles")
 
 
@@ -98,7 +104,7 @@ def generate(case, args):
     case.dir.mkdir(parents=True, exist_ok=True)
     fields = {"case": str(case.path), "name": case.name, "out": str(case.dir)}
     command = expand(args.gen, fields, [])
-    code, text = run_logged(command, case.dir / "gen.log", args.timeout)
+    code, _, _ = run_logged(command, case.dir / "gen.log", args.timeout)
     if code != 0:
         return f"generator failed ({'time-out' if code is None else code})"
     params_files = sorted(case.dir.glob("*.params"))
@@ -126,8 +132,8 @@ def build(key, params, args, out):
         return ""
     command = expand(args.build, {"build": str(folder)}, params)
     start = time.monotonic()
-    code, _ = run_logged(command, folder / "build.log", args.timeout)
-    print(f"build {key}: {time.monotonic() - start:.0f} s", flush=True)
+    code, _, cpu = run_logged(command, folder / "build.log", args.timeout)
+    print(f"build {key}: {time.monotonic() - start:.0f} s, {cpu:.0f} s of CPU", flush=True)
     if code != 0:
         return f"build failed ({'time-out' if code is None else code}), see {folder}/build.log"
     return ""
@@ -142,7 +148,7 @@ def simulate(case, args, out):
     }
     command = expand(args.run, fields, case.params)
     start = time.monotonic()
-    code, text = run_logged(command, case.dir / "sim.log", args.timeout)
+    code, text, case.cpu = run_logged(command, case.dir / "sim.log", args.timeout)
     case.seconds = time.monotonic() - start
     case.figures = [match.group(0) for match in FIGURE_LINE.finditer(text)]
     results = RESULT_LINE.findall(text)
@@ -204,7 +210,7 @@ def main():
         tag = case.verdict
         if case.name in known:
             tag = "known-fail" if case.verdict == "fail" else "pass, listed as known failure"
-        print(f"{case.name}: {tag}: {case.detail} ({case.seconds:.0f} s)")
+        print(f"{case.name}: {tag}: {case.detail} ({case.seconds:.0f} s, {case.cpu:.0f} s of CPU)")
         for figure in case.figures:
             print(f"  {figure}")
         if case.verdict == "pass":
@@ -213,10 +219,12 @@ def main():
             failed += 1
             if case.name not in known:
                 unexpected.append(case.name)
-    with open(out / "results.csv", "w") as handle:
-        handle.write("case,verdict,seconds\n")
+    with open(out / "results.csv", "w", newline="") as handle:
+        writer = csv.writer(handle, lineterminator="\n")
+        writer.writerow(["case", "verdict", "seconds", "cpu_seconds", "detail"])
         for case in cases:
-            handle.write(f"{case.name},{case.verdict},{case.seconds:.1f}\n")
+            writer.writerow([case.name, case.verdict, f"{case.seconds:.1f}", f"{case.cpu:.1f}",
+                             case.detail])
     print(f"test: {passed} passed, {failed} failed")
     if unexpected:
         print(f"run_top: failures not in {args.known}: {' '.join(unexpected)}")

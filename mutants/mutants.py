@@ -403,10 +403,12 @@ class Runner:
                    "--run", self.args.sim_run, *gen, "--only", *names]
         subprocess.run(command, cwd=tree, stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT)
         results = {}
+        details = {}
         table = out / "results.csv"
         if table.exists():
             for row in csv.DictReader(table.read_text().splitlines()):
                 results[row["case"]] = (row["verdict"], float(row["seconds"]))
+                details[row["case"]] = row["detail"]
         outcomes = {}
         for name in names:
             verdict, seconds = results.get(name, ("missing", 0.0))
@@ -416,7 +418,7 @@ class Runner:
                 outcomes[name] = ("passed", seconds)
             elif verdict == "fail" and self.compile_error.search(text):
                 outcomes[name] = ("does not build", seconds)
-            elif verdict == "fail" and seconds >= self.args.timeout - 1:
+            elif verdict == "fail" and "wall-clock time-out" in details.get(name, ""):
                 outcomes[name] = ("time-out", seconds)
             elif verdict == "fail" and text:
                 outcomes[name] = ("failed", seconds)
