@@ -125,17 +125,36 @@ def generate(case, args):
     return ""
 
 
-def build(key, params, args, out):
+def sources_digest():
+    digest = hashlib.sha1()
+    for folder in ("rtl", "dv"):
+        for path in sorted(Path(folder).rglob("*")):
+            if path.suffix in (".sv", ".svh", ".v", ".f", ".vlt", ".cpp", ".h"):
+                digest.update(path.as_posix().encode() + b"\0" + path.read_bytes())
+    return digest.hexdigest()
+
+
+def build(key, params, args, out, digest):
     folder = out / "builds" / key
     folder.mkdir(parents=True, exist_ok=True)
     if not args.build:
         return ""
     command = expand(args.build, {"build": str(folder)}, params)
+
+    # a finished build of the same command and sources is used again, so targets that
+    # share a folder share their builds
+    stamp = folder / "build.done"
+    text = " ".join(shlex.quote(word) for word in command) + "\n" + digest + "\n"
+    if stamp.exists() and stamp.read_text() == text:
+        print(f"build {key}: reused", flush=True)
+        return ""
+    stamp.unlink(missing_ok=True)
     start = time.monotonic()
     code, _, cpu = run_logged(command, folder / "build.log", args.timeout)
     print(f"build {key}: {time.monotonic() - start:.0f} s, {cpu:.0f} s of CPU", flush=True)
     if code != 0:
         return f"build failed ({'time-out' if code is None else code}), see {folder}/build.log"
+    stamp.write_text(text)
     return ""
 
 
@@ -161,6 +180,54 @@ def simulate(case, args, out):
     if code != 0 or failed or passed == 0:
         return "fail", f"{summary}, exit {code}"
     return "pass", summary
+
+
+def estimates(cases, out):
+    """Expected run time of each case: its CPU time in the last run into the same folder,
+    else its cycle watchdog."""
+    last = {}
+    table = out / "results.csv"
+    if table.exists():
+        for row in csv.DictReader(table.read_text().splitlines()):
+            last[row["case"]] = float(row.get("cpu_seconds") or 0)
+    return {case.name: (last.get(case.name, 0.0), case.max_cycles or 0) for case in cases}
+
+
+def schedule(cases, args, out):
+    """Run the cases longest first. Without a build step the first run of a parameter set
+    fills the simulator's cache, so the others of its set wait for it."""
+    expected = estimates(cases, out)
+    groups = {}
+    for case in sorted(cases, key=lambda c: expected[c.name], reverse=True):
+        groups.setdefault(case.key, []).append(case)
+    if args.build:
+        ready, waiting = [c for group in groups.values() for c in group], {}
+    else:
+        ready = [group[0] for group in groups.values()]
+        waiting = {key: group[1:] for key, group in groups.items() if len(group) > 1}
+    ready.sort(key=lambda c: expected[c.name], reverse=True)
+    lock = threading.Condition()
+
+    def worker():
+        while True:
+            with lock:
+                while not ready and waiting:
+                    lock.wait()
+                if not ready:
+                    return
+                case = ready.pop(0)
+            result = simulate(case, args, out)
+            with lock:
+                case.verdict, case.detail = result
+                ready.extend(waiting.pop(case.key, []))
+                ready.sort(key=lambda c: expected[c.name], reverse=True)
+                lock.notify_all()
+
+    threads = [threading.Thread(target=worker) for _ in range(args.jobs)]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
 
 
 def main():
@@ -191,18 +258,15 @@ def main():
         groups = {}
         for case in ready:
             groups.setdefault(case.key, []).append(case)
-        builds = {key: pool.submit(build, key, group[0].params, args, out)
+        digest = sources_digest() if args.build else ""
+        builds = {key: pool.submit(build, key, group[0].params, args, out, digest)
                   for key, group in groups.items()}
-        first = [group[0] for group in groups.values()] if not args.build else []
         for key, future in builds.items():
             problem = future.result()
             if problem:
                 for case in groups[key]:
                     case.verdict, case.detail = "fail", problem
-        for phase in (first, [c for c in ready if c not in first]):
-            phase = [c for c in phase if c.verdict is None]
-            for case, result in zip(phase, pool.map(lambda c: simulate(c, args, out), phase)):
-                case.verdict, case.detail = result
+    schedule([c for c in ready if c.verdict is None], args, out)
 
     passed = failed = 0
     unexpected = []
