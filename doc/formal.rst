@@ -170,14 +170,18 @@ the job fails early or is flushed.
 Running
 -------
 
-``make formal`` runs every proof and fails on a failed or undecided proof
-and on any tool error. A proof still running after ``FORMAL_TIMEOUT``
-seconds (1,800 by default) is stopped and fails. The proofs listed in
-``FORMAL_KNOWN`` are the exception: they run with a limit of
-``FORMAL_KNOWN_TIMEOUT`` seconds (300), their result is printed, and a
-failure does not fail the target. With ``make -j8 formal`` on
-an 8-core machine every proof other than ``mul.full`` finished within 5
-minutes, the longest being ``seq.owners`` at 288 seconds.
+``make formal`` runs every proof except those listed in ``FORMAL_KNOWN``,
+and fails on a failed or undecided proof and on any tool error. A proof
+still running after ``FORMAL_TIMEOUT`` seconds (1,800 by default) is
+stopped and fails. With ``make -j8 formal`` on an 8-core machine every
+proof finished within 5 minutes, the longest being ``seq.owners`` at 288
+seconds.
+
+The proofs in ``FORMAL_KNOWN`` (``mul.full``) are not decided within their
+limit, so they are left out of CI and run before a release by
+``make formal-release``. There each runs with a limit of
+``FORMAL_KNOWN_TIMEOUT`` seconds (300), its result is printed, and a
+failure does not fail the target.
 
 ``make formal-sim`` runs the harnesses under their random testbenches
 (20,000 cycles each) with the twins bound in. Each run also fails when it
@@ -250,8 +254,8 @@ Known issues
   stand-alone run, because the solver has to show that the Karatsuba
   product equals the product. The latency is now 34 and the first valid
   output comes at step 35, which has not been run stand-alone. The task is
-  listed in ``FORMAL_KNOWN``, so ``make formal`` reports it as a known
-  failure. The reduction stage alone (``mul.reduce``) passes, and the
+  listed in ``FORMAL_KNOWN``, so ``make formal-release`` reports it as a
+  known failure. The reduction stage alone (``mul.reduce``) passes, and the
   multiplier's twins pass in simulation.
 
 * ``bnt_fifo`` at ``DEPTH`` 16, the depth used for write bursts, is not

@@ -58,15 +58,17 @@ FORMAL_SIM_TOP_mont_mul := bnt_mont_mul_formal_tb
 FORMAL_SIM_DUT_mont_mul := bnt_mont_mul
 FORMAL_SIM_PARAMS_mont_mul.w16 :=
 
-.PHONY: formal formal-sim
+.PHONY: formal formal-sim formal-release
 
-# proofs that are run and reported but do not fail the target, each one listed with its
-# reason in the known issues of the README
+# Proofs that are run and reported but do not fail the target, each one listed with its
+# reason in the known issues of the README. They are not decided within their limit, so
+# they run before a release (formal-release) and not in every CI run.
 FORMAL_KNOWN := mul.full
 FORMAL_KNOWN_TIMEOUT ?= 300
 
-formal: $(addprefix formal-proof-,$(filter-out $(FORMAL_KNOWN),$(FORMAL_PROOFS))) \
-  $(addprefix formal-known-,$(FORMAL_KNOWN))
+formal: $(addprefix formal-proof-,$(filter-out $(FORMAL_KNOWN),$(FORMAL_PROOFS)))
+
+formal-release: $(addprefix formal-known-,$(FORMAL_KNOWN))
 
 formal-known-%:
 	@if $(MAKE) --no-print-directory formal-proof-$* FORMAL_TIMEOUT=$(FORMAL_KNOWN_TIMEOUT); then \
