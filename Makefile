@@ -50,12 +50,17 @@ REQUIRED_TOOLS := $(SIM_TOOL) $(SYNTH_TOOL) $(VERILATOR) $(SLANG) $(PYTHON) $(CC
 
 all: lint elab test
 
-# what CI runs: the Verilator builds of coverage and the mutant runs are heavy, so each
-# of them waits for the steps before it
+# What CI runs. Every step starts at once, and the three that run pools of their own split
+# the cores, half to the top-level cases and a quarter each to coverage and the mutants.
+# Each pool starts its longest runs first.
+TOP_JOBS ?= $(JOBS)
+MUTANT_JOBS ?= $(JOBS)
+CHECK_SPLIT = TOP_JOBS=$(shell echo $$(( ($(JOBS) + 1) / 2 ))) \
+  COVERAGE_JOBS=$(shell echo $$(( ($(JOBS) + 3) / 4 ))) \
+  MUTANT_JOBS=$(shell echo $$(( ($(JOBS) + 3) / 4 )))
+
 check:
-	$(MAKE) lint elab test formal formal-sim
-	$(MAKE) coverage
-	$(MAKE) mutants
+	$(MAKE) $(CHECK_SPLIT) lint elab test formal formal-sim coverage mutants
 
 check-tools:
 	@for tool in $(REQUIRED_TOOLS); do \
@@ -186,14 +191,15 @@ test-reversal-%:
 	grep -E '^reversal test passed, [1-9][0-9]* jobs' $(BUILD)/reversal/$*/sim.log
 
 test-top:
-	$(PYTHON) dv/run_top.py --out $(BUILD)/top --jobs $(JOBS) --seed $(SEED) \
+	$(PYTHON) dv/run_top.py --out $(BUILD)/top --jobs $(TOP_JOBS) --seed $(SEED) \
 	  --timeout $(CASE_TIMEOUT) --build "$(TOP_SIM_BUILD)" --run "$(TOP_SIM_RUN)" \
 	  $(if $(TOP_CASES),--only $(TOP_CASES))
 
+# the coverage builds serve here too, so a run after coverage builds nothing
 test-verilator:
-	$(PYTHON) dv/run_top.py --out $(BUILD)/top-verilator --jobs $(JOBS) --seed $(SEED) \
-	  --timeout $(CASE_TIMEOUT) --build "$(TOP_VLT_BUILD)" --run "$(TOP_VLT_RUN)" \
-	  --only $(VERILATOR_CASES)
+	$(PYTHON) dv/run_top.py --out $(BUILD)/top-verilator --builds $(COVERAGE_OUT)/builds \
+	  --jobs $(JOBS) --seed $(SEED) --timeout $(CASE_TIMEOUT) --build "$(COVERAGE_VLT_BUILD)" \
+	  --run "$(COVERAGE_VLT_RUN)" --only $(VERILATOR_CASES)
 
 # synthesis, full size, slow corner
 synth: export SYNTH_TOP := bnt_top
@@ -228,7 +234,7 @@ synth-lane:
 	  $(addprefix $(CURDIR)/rtl/lane/,bnt_lane_delay.sv bnt_lane_addsub.sv bnt_lane.sv) > $(SYNTH_FILES)
 	$(SYNTH) 2>&1 | tee $(SYNTH_OUT)/synth.log; exit $${PIPESTATUS[0]}
 
-MUTANT_ARGS = --build $(BUILD)/mutants --jobs $(JOBS) --sim-run "$(TOP_SIM_RUN)" \
+MUTANT_ARGS = --build $(BUILD)/mutants --jobs $(MUTANT_JOBS) --sim-run "$(TOP_SIM_RUN)" \
   --compile-error '$(SIM_COMPILE_ERROR)'
 
 mutants:

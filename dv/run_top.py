@@ -33,6 +33,7 @@ def parse_args():
     parser.add_argument("--gen", default=shlex.quote(sys.executable)
                         + " dv/model/gen_case.py {case} {out}")
     parser.add_argument("--build", default="", help="build command template")
+    parser.add_argument("--builds", default="", help="folder of the builds (OUT/builds)")
     parser.add_argument("--run", required=True, help="run command template")
     parser.add_argument("--known", default="dv/known_failures.txt")
     parser.add_argument("--seed", type=int, default=1)
@@ -135,7 +136,7 @@ def sources_digest():
 
 
 def build(key, params, args, out, digest):
-    folder = out / "builds" / key
+    folder = Path(args.builds or out / "builds") / key
     folder.mkdir(parents=True, exist_ok=True)
     if not args.build:
         return ""
@@ -160,7 +161,7 @@ def build(key, params, args, out, digest):
 
 def simulate(case, args, out):
     fields = {
-        "build": str(out / "builds" / case.key),
+        "build": str(Path(args.builds or out / "builds") / case.key),
         "seed": str(args.seed),
         "script": str(case.script.resolve()),
         "max_cycles": str(case.max_cycles or args.max_cycles),

@@ -2,6 +2,7 @@
 
 COVERAGE_OUT ?= $(BUILD)/coverage
 COVERAGE_BUILD_JOBS ?= 2
+COVERAGE_JOBS ?= $(JOBS)
 COVERAGE_TOGGLE ?= 0
 COVERAGE_MIN_LINE ?= 90
 COVERAGE_MIN_BRANCH ?= 90
@@ -31,7 +32,7 @@ COVERAGE_VLT_RUN = $(TOP_VLT_RUN) +verilator+coverage+file+{script}.dat
 coverage:
 	rm -rf $(COVERAGE_OUT)/cases $(COVERAGE_OUT)/report
 	status=0; \
-	$(PYTHON) dv/run_top.py --out $(COVERAGE_OUT) --jobs $(JOBS) --seed $(SEED) \
+	$(PYTHON) dv/run_top.py --out $(COVERAGE_OUT) --jobs $(COVERAGE_JOBS) --seed $(SEED) \
 	  --timeout $(CASE_TIMEOUT) --build "$(COVERAGE_VLT_BUILD)" --run "$(COVERAGE_VLT_RUN)" \
 	  --only $(COVERAGE_CASES) || status=1; \
 	$(PYTHON) dv/coverage/coverage_report.py --out $(COVERAGE_OUT) --cases $(COVERAGE_CASES) \
