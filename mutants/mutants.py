@@ -3,6 +3,7 @@
 
   mutants.py count               lines of logic, rows and the rows a unit should have
   mutants.py draw UNIT COUNT     draw lines of a unit with shuf and add rows to table.csv
+  mutants.py draw-due [UNIT ...] draw the rows still due, one for every 100 lines of logic
   mutants.py follow              move rows to the line that now holds their old text
   mutants.py seek [ID ...]       find the narrowest test that kills each row without one
   mutants.py run [--ids ID ...]  apply each row to a copy of the tree and run its test
@@ -243,6 +244,12 @@ def read_waivers():
     return waivers
 
 
+def due_rows(unit, rows):
+    lines = sum(logic_lines(name) for name in unit_files(unit))
+    present = sum(1 for row in rows if row["unit"] == unit)
+    return lines, present, max(round(lines / LINES_PER_ROW) - present, 0)
+
+
 def count(args):
     rows = read_table()
     listed = owners()
@@ -251,9 +258,7 @@ def count(args):
     total_lines = total_rows = control_rows = 0
     print(f"{'unit':<10} {'kind':<9} {'lines':>6} {'rows':>5} {'due':>4}")
     for unit, entry in UNITS.items():
-        lines = sum(logic_lines(name) for name in unit_files(unit))
-        present = sum(1 for row in rows if row["unit"] == unit)
-        due = max(round(lines / LINES_PER_ROW) - present, 0)
+        lines, present, due = due_rows(unit, rows)
         print(f"{unit:<10} {entry.kind:<9} {lines:>6} {present:>5} {due:>4}")
         total_lines += lines
         total_rows += present
@@ -299,6 +304,17 @@ def draw(args):
         next_id += 1
     write_table(rows)
     print(f"mutants: {len(drawn)} rows added for {args.unit}")
+
+
+def draw_due(args):
+    """Draw the rows still due in every unit, or in the units named."""
+    unknown = [unit for unit in args.units if unit not in UNITS]
+    if unknown:
+        sys.exit(f"mutants: no such unit: {' '.join(unknown)}")
+    for unit in args.units or list(UNITS):
+        _, _, due = due_rows(unit, read_table())
+        if due:
+            draw(argparse.Namespace(unit=unit, count=due, seed=args.seed, files=[]))
 
 
 def follow(args):
@@ -426,17 +442,37 @@ class Runner:
                 outcomes[name] = ("no result", seconds)
         return outcomes
 
-    def prepare(self, tests):
-        """Run the given tests on the unchanged tree; return the ones that do not pass."""
+    def prepare(self, tests, reuse=False):
+        """Run the given tests on the unchanged tree; return the ones that do not pass. With
+        reuse, cases that passed in an earlier run into the same folder are not run again."""
         names = sorted({test[5:] for test in tests if test.startswith("case:")})
         benches = sorted({test for test in tests if test and not test.startswith("case:")})
         broken = []
+        table = self.golden / "top" / "results.csv"
+        earlier = []
+        if reuse and table.exists():
+            earlier = list(csv.DictReader(table.read_text().splitlines()))
+            for row in earlier:
+                if row["case"] in names and row["verdict"] == "pass":
+                    self.case_seconds[row["case"]] = float(row["seconds"])
+                    names.remove(row["case"])
         if names:
             for name, (outcome, seconds) in self.cases(ROOT, names, self.golden / "top",
                                                        True).items():
                 self.case_seconds[name] = seconds
                 if outcome != "passed":
                     broken.append(f"case:{name}")
+
+            # keep the rows of the earlier run beside those of this one
+            latest = list(csv.DictReader(table.read_text().splitlines()))
+            if earlier and latest:
+                fresh = {row["case"] for row in latest}
+                with open(table, "w", newline="") as handle:
+                    writer = csv.DictWriter(handle, fieldnames=list(latest[0]),
+                                            lineterminator="\n")
+                    writer.writeheader()
+                    writer.writerows([row for row in earlier if row["case"] not in fresh]
+                                     + latest)
 
         def clean(target):
             out = self.golden / "benches" / target
@@ -545,8 +581,9 @@ def seek(args):
 
                 # the cases run unchanged once, the first time a row gets past the benches
                 if not cases:
-                    broken |= set(runner.prepare([f"case:{name}" for name in names]))
-                    cases = sorted((name for name in names if f"case:{name}" not in broken),
+                    broken |= set(runner.prepare([f"case:{name}" for name in names], True))
+                    cases = sorted((name for name in names if f"case:{name}" not in broken
+                                    and runner.case_seconds[name] <= args.max_seconds),
                                    key=lambda name: runner.case_seconds[name])
                 tests += [f"case:{name}" for name in cases]
                 with_cases = True
@@ -582,6 +619,9 @@ def main():
     draw_parser.add_argument("count", type=int)
     draw_parser.add_argument("--seed", type=int, default=1)
     draw_parser.add_argument("--files", nargs="*", default=[], help="draw from these files only")
+    due_parser = commands.add_parser("draw-due")
+    due_parser.add_argument("units", nargs="*", help="units, all when none is named")
+    due_parser.add_argument("--seed", type=int, default=1)
     follow_parser = commands.add_parser("follow")
     follow_parser.add_argument("--keep-gone", action="store_true")
     for name in ("run", "seek"):
@@ -598,8 +638,11 @@ def main():
         else:
             sub.add_argument("ids", nargs="*")
             sub.add_argument("--cases", nargs="*", default=[], help="cases to try")
+            sub.add_argument("--max-seconds", type=float, default=120,
+                             help="cases that ran longer unchanged are not tried")
     args = parser.parse_args()
-    return {"count": count, "draw": draw, "follow": follow, "run": run, "seek": seek}[
+    return {"count": count, "draw": draw, "draw-due": draw_due, "follow": follow, "run": run,
+            "seek": seek}[
         args.command](args)
 
 
