@@ -290,6 +290,9 @@ def main():
         for case in cases:
             writer.writerow([case.name, case.verdict, f"{case.seconds:.1f}", f"{case.cpu:.1f}",
                              case.detail])
+    longest = max(cases, key=lambda c: c.seconds)
+    print(f"run_top: {sum(c.cpu for c in cases):.0f} s of CPU in the runs, the longest "
+          f"{longest.name} at {longest.seconds:.0f} s")
     print(f"test: {passed} passed, {failed} failed")
     if unexpected:
         print(f"run_top: failures not in {args.known}: {' '.join(unexpected)}")
