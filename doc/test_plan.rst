@@ -483,6 +483,136 @@ Uncovered code
      - default arms of the stream state and of the operand select
      - every state and operand code has its own arm
 
+Deliberate test bugs
+--------------------
+
+The tests are measured by deliberate test bugs: one-line faults planted in
+copies of the RTL, never in the product. Each row of
+``mutants/table.csv`` gives the unit, file and line, the fault operator,
+the old and the new text of the line, and the one test that must kill the
+fault. That test is either a unit bench of one build (``test-mul-16``,
+``test-agen-1-16-6``) or one top-level case (``case:NAME``), so that a row
+runs a few seconds of simulation rather than a whole target.
+
+``make mutants`` first runs every test named in the table on the unchanged
+tree, and a test that fails there kills nothing. It then copies the tree
+without ``.git`` and the build folder, applies one row, checks that the
+copy elaborates, and runs the row's test. Top-level cases reuse the
+scripts that the model wrote for the unchanged run, so the model runs once
+per case. A row is killed when its test fails. A copy that does not
+elaborate, a compile error in the simulator and a wall-clock time-out are
+not kills, while an expired testbench watchdog is. A survivor passes only
+when it is waived with its reason in ``mutants/waivers.csv``, and at most
+two waivers may stand.
+
+Rows are drawn at about one for every 100 lines of logic (non-blank,
+non-comment lines) of each unit. A file belongs to the first unit whose
+pattern in ``mutants/mutants.py`` matches it, so a new file in
+``rtl/seq`` joins the sequencer. Later draws only add rows, and a row
+leaves the table only when it does not build or its line is gone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Effect
+   * - ``mutants.py count``
+     - lines of logic, rows and rows still due per unit, and any RTL file
+       that belongs to no unit
+   * - ``mutants.py draw UNIT COUNT``
+     - draws lines of the unit with ``shuf`` from a seeded byte stream and
+       adds rows without a test (``--files`` limits the draw to some files)
+   * - ``mutants.py draw-due``
+     - draws the rows still due in every unit
+   * - ``mutants.py follow``
+     - moves each row to the line that now holds its old text, in its own
+       file and then in the other files of its unit, taking the nearest
+       match to the old line number, and removes the rows whose text is
+       gone, printing each
+   * - ``make mutants-seek``
+     - for every row without a test, tries the unit benches of its unit
+       from the cheapest, then the top-level cases from the shortest, and
+       writes the first test that kills it
+   * - ``make mutants``
+     - runs every row against its test
+
+Units are control or datapath logic, and at least half of the rows fall
+in control logic.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Kind
+     - Files
+     - Benches tried first
+   * - ``fourstep``
+     - control
+     - ``seq/bnt_seq_fourstep*.sv``
+     - none
+   * - ``bitrev``
+     - control
+     - ``seq/bnt_seq_bitrev.sv``
+     - ``test-reversal-*``
+   * - ``seq``
+     - control
+     - the other files of ``seq/``
+     - none
+   * - ``cmd_queue``, ``csr``, ``top``
+     - control
+     - ``cmdq/``, ``csr/``, ``bnt_top.sv``
+     - none
+   * - ``dma``
+     - control
+     - ``dma/``
+     - ``test-dma-*``, ``test-reversal-*``
+   * - ``agen``
+     - control
+     - ``agen/``
+     - ``test-agen-*``
+   * - ``common``
+     - control
+     - ``common/``
+     - ``test-reversal-*``, ``test-agen-*``
+   * - ``mul``
+     - datapath
+     - ``mul/``
+     - ``test-mul-*``
+   * - ``lane``
+     - datapath
+     - ``lane/``
+     - ``test-lane-*``
+   * - ``stream``
+     - datapath
+     - ``twiddle/bnt_twiddle_stream.sv``
+     - ``test-twiddle-*``
+   * - ``twiddle``
+     - datapath
+     - the other files of ``twiddle/``
+     - ``test-twiddle-*``
+   * - ``spad``
+     - datapath
+     - ``spad/``
+     - ``test-agen-*``, ``test-reversal-*``
+   * - ``pkg``
+     - datapath
+     - ``bnt_pkg.sv``
+     - none
+
+After a change that moves lines or adds files, the table is brought up to
+date by this sequence, which changes nothing when nothing is due:
+
+.. code-block:: sh
+
+   python3 mutants/mutants.py follow
+   python3 mutants/mutants.py draw-due
+   make mutants-seek
+   make mutants
+
+A row that ``follow`` reports as gone leaves the table. A row that
+``mutants-seek`` cannot kill keeps an empty test and fails ``make
+mutants`` until a new case kills it or it is waived.
+
 Gaps
 ----
 
