@@ -198,6 +198,7 @@ def schedule(cases, args, out):
     """Run the cases longest first. Without a build step the first run of a parameter set
     fills the simulator's cache, so the others of its set wait for it."""
     expected = estimates(cases, out)
+    (out / "progress.csv").write_text("case,verdict,seconds,cpu_seconds\n")
     groups = {}
     for case in sorted(cases, key=lambda c: expected[c.name], reverse=True):
         groups.setdefault(case.key, []).append(case)
@@ -220,6 +221,9 @@ def schedule(cases, args, out):
             result = simulate(case, args, out)
             with lock:
                 case.verdict, case.detail = result
+                with open(out / "progress.csv", "a", newline="") as handle:
+                    csv.writer(handle, lineterminator="\n").writerow(
+                        [case.name, case.verdict, f"{case.seconds:.1f}", f"{case.cpu:.1f}"])
                 ready.extend(waiting.pop(case.key, []))
                 ready.sort(key=lambda c: expected[c.name], reverse=True)
                 lock.notify_all()
