@@ -613,6 +613,12 @@ A row that ``follow`` reports as gone leaves the table. A row that
 ``mutants-seek`` cannot kill keeps an empty test and fails ``make
 mutants`` until a new case kills it or it is waived.
 
+The last run of ``make mutants`` took 60 rows. It killed 56, rows 29 and
+49 survived with their waivers, and rows 62 and 64 survived without one
+(see the gaps below). Rows 3 and 33 change the width of a port in the
+multiplier and leave every product unchanged, and only the width check of
+``lint-narrow`` fails on them. Row 71 did not elaborate and left the table.
+
 Gaps
 ----
 
@@ -632,6 +638,14 @@ Gaps
 - No case has a descriptor fetch with different responses on its two
   beats.
 - The block never stalls read data, so ``o_axi_rready`` low is not tested.
+- Two deliberate test bugs survive every case tried without a waiver,
+  because at most two waivers may stand and rows 29 and 49 hold them. Row
+  62 lets the bit-reversal scan take a step after the pass has halted,
+  but no request leaves while it is halted and the scan restarts with the
+  next pass. Row 64 blocks descriptor fetches at a ring size of 1 instead
+  of 0, and at either size the fetch index and ``RING_HEAD`` are always 0,
+  so no fetch starts. Both were judged equivalent by reading the RTL, and
+  no equivalence proof was run.
 - The unit testbenches are not part of the coverage figures, and the
   coverage list leaves out the cases of the builds with
   ``LOG_ONCHIP=12``, the 2^12-point performance cases and the field-corner
