@@ -183,21 +183,27 @@ def simulate(case, args, out):
     return "pass", summary
 
 
-def estimates(cases, out):
+def estimates(cases, out, default_cycles):
     """Expected run time of each case: its CPU time in the last run into the same folder,
-    else its cycle watchdog."""
+    else its cycle watchdog weighed by lanes and field width."""
     last = {}
     table = out / "results.csv"
     if table.exists():
         for row in csv.DictReader(table.read_text().splitlines()):
             last[row["case"]] = float(row.get("cpu_seconds") or 0)
-    return {case.name: (last.get(case.name, 0.0), case.max_cycles or 0) for case in cases}
+    expected = {}
+    for case in cases:
+        values = dict(param[2:].split("=", 1) for param in case.params)
+        weight = int(values.get("LANES", "1")) * int(values.get("FIELD_W", "32"))
+        expected[case.name] = (last.get(case.name, 0.0),
+                               (case.max_cycles or default_cycles) * weight)
+    return expected
 
 
 def schedule(cases, args, out):
     """Run the cases longest first. Without a build step the first run of a parameter set
     fills the simulator's cache, so the others of its set wait for it."""
-    expected = estimates(cases, out)
+    expected = estimates(cases, out, args.max_cycles)
     (out / "progress.csv").write_text("case,verdict,seconds,cpu_seconds\n")
     groups = {}
     for case in sorted(cases, key=lambda c: expected[c.name], reverse=True):
