@@ -18,11 +18,13 @@ import csv
 import hashlib
 import random
 import re
+import resource
 import shlex
 import shutil
 import subprocess
 import sys
 import tempfile
+import threading
 import time
 from pathlib import Path
 
@@ -516,6 +518,7 @@ def run_one(row, runner, broken):
 
 
 def run(args):
+    started = time.monotonic()
     rows = read_table()
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids]
@@ -539,6 +542,9 @@ def run(args):
         print(f"{row['id']:>3} {row['unit']:<10} {row['file']}:{row['line']} "
               f"{row['operator']:<18} {row['test']}: {outcome}")
     print("mutants: " + ", ".join(f"{number} {outcome}" for outcome, number in sorted(counts.items())))
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    print(f"mutants: {usage.ru_utime + usage.ru_stime:.0f} s of CPU, "
+          f"{time.monotonic() - started:.0f} s in all")
 
     # a survivor passes only when it is waived with a reason, two at the most
     waivers = read_waivers()
@@ -553,8 +559,8 @@ def run(args):
 
 
 def seek(args):
-    """Try a row's unit benches, then the top-level cases from the shortest, and write the
-    first test that kills it into the table."""
+    """Try a row's unit benches from the cheapest, then the top-level cases from the shortest,
+    and write the first test that kills it into the table. Rows are sought side by side."""
     rows = read_table()
     wanted = [row for row in rows if (row["id"] in args.ids if args.ids else not row["test"])]
     if not wanted:
@@ -564,48 +570,35 @@ def seek(args):
     runner.build.mkdir(parents=True, exist_ok=True)
     names = args.cases or sorted(path.stem for path in (ROOT / "dv/tests/cases").glob("*.json"))
     benches = sorted({bench for row in wanted for bench in UNITS[row["unit"]].benches})
-    broken = set(runner.prepare(benches))
-    cases = []
+    broken = set(runner.prepare(benches + [f"case:{name}" for name in names], True))
+    cases = sorted((name for name in names if f"case:{name}" not in broken
+                    and runner.case_seconds[name] <= args.max_seconds),
+                   key=lambda name: runner.case_seconds[name])
+    lock = threading.Lock()
     found = {}
-    for row in wanted:
+
+    def one(row):
         tree, problem = make_tree(row, runner.build)
         if problem:
-            print(f"mutants: {row['id']} {problem}")
-            continue
+            print(f"mutants: {row['id']} {problem}", flush=True)
+            return
         tests = [bench for bench in UNITS[row["unit"]].benches if bench not in broken]
-        killer = None
-        start = 0
-        with_cases = False
-        while True:
-            if start >= len(tests) and not with_cases:
-
-                # the cases run unchanged once, the first time a row gets past the benches
-                if not cases:
-                    broken |= set(runner.prepare([f"case:{name}" for name in names], True))
-                    cases = sorted((name for name in names if f"case:{name}" not in broken
-                                    and runner.case_seconds[name] <= args.max_seconds),
-                                   key=lambda name: runner.case_seconds[name])
-                tests += [f"case:{name}" for name in cases]
-                with_cases = True
-            batch = tests[start:start + args.jobs]
-            if not batch:
-                break
-            start += args.jobs
-            outs = [tree / "seek" / test.replace(":", "-") for test in batch]
-            with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-                outcomes = list(pool.map(lambda pair: runner.test(tree, *pair), zip(batch, outs)))
-            kills = [test for test, outcome in zip(batch, outcomes) if outcome == "killed"]
-            if kills:
-                killer = kills[0]
-                break
+        tests += [f"case:{name}" for name in cases]
+        killer = next((test for test in tests
+                       if runner.test(tree, test, tree / "seek" / test.replace(":", "-"))
+                       == "killed"), None)
         print(f"mutants: {row['id']} {row['file']}:{row['line']}: "
               f"{'killed by ' + killer if killer else 'survived every test tried'}", flush=True)
         if killer:
-            found[row["id"]] = killer
             shutil.rmtree(tree, ignore_errors=True)
-            for entry in rows:
-                entry["test"] = found.get(entry["id"], entry["test"])
-            write_table(rows)
+            with lock:
+                found[row["id"]] = killer
+                for entry in rows:
+                    entry["test"] = found.get(entry["id"], entry["test"])
+                write_table(rows)
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        list(pool.map(one, wanted))
     return 0 if len(found) == len(wanted) else 1
 
 
