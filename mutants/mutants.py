@@ -334,7 +334,7 @@ def follow(args):
                        if code_of(line).strip() == row["old"]]
             if matches:
                 found = (name, min(matches, key=lambda number: abs(number - old_number)))
-                if len(matches) > 1:
+                if len(matches) > 1 and old_number not in matches:
                     print(f"mutants: {row['id']} matches {len(matches)} lines of {name}, "
                           f"the nearest is taken")
                 break
@@ -342,7 +342,7 @@ def follow(args):
             print(f"mutants: {row['id']} gone: {row['file']}:{row['line']} {row['old']}")
             if not args.keep_gone:
                 continue
-        elif found != (row["file"], row["line"]) and found != (row["file"], str(old_number)):
+        elif (found[0], str(found[1])) != (row["file"], row["line"]):
             print(f"mutants: {row['id']} moved: {row['file']}:{row['line']} -> "
                   f"{found[0]}:{found[1]}")
             row["file"], row["line"] = found[0], str(found[1])
