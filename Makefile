@@ -29,6 +29,10 @@ LANE_FILES := rtl/bnt_pkg.sv -F rtl/mont_mul.f -F rtl/datapath.f dv/lane/tb_lane
 
 # top-level cases, all when empty, and those run under Verilator as well
 TOP_CASES ?=
+# Four-step cases of the full build that take over 100 s of CPU each. They leave CI to keep it
+# near ten minutes on 8 cores, and make test-release runs them before a release.
+RELEASE_CASES := fs_full_2p13 fs_full_2p16 fs_coset_full_2p13 fs_l0_full_2p13 \
+  fs_sweep_o8_w256_l4 fs_sweep_o12_w256_l4 pw_s3_w256_o12_l4
 VERILATOR_CASES ?= sweep_w16_o6_l1 interrupt non_canonical_w16 bad_root_w16 axi_write_error
 
 # ASAP7 slow corner
@@ -46,7 +50,7 @@ ASAP7_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 REQUIRED_TOOLS := $(SIM_TOOL) $(SYNTH_TOOL) $(VERILATOR) $(SLANG) $(PYTHON) $(CC)
 
 .PHONY: all check check-tools lint elab test test-model test-units test-mul test-top test-verilator \
-  synth synth-mul synth-lane mutants mutants-seek clean
+  test-release synth synth-mul synth-lane mutants mutants-seek clean
 
 all: lint elab test
 
@@ -193,7 +197,13 @@ test-reversal-%:
 test-top:
 	$(PYTHON) dv/run_top.py --out $(BUILD)/top --jobs $(TOP_JOBS) --seed $(SEED) \
 	  --timeout $(CASE_TIMEOUT) --build "$(TOP_SIM_BUILD)" --run "$(TOP_SIM_RUN)" \
-	  $(if $(TOP_CASES),--only $(TOP_CASES))
+	  $(if $(TOP_CASES),--only $(TOP_CASES),--skip $(RELEASE_CASES))
+
+# before a release, beside formal-release and the long runs
+test-release:
+	$(PYTHON) dv/run_top.py --out $(BUILD)/release --jobs $(JOBS) --seed $(SEED) \
+	  --timeout $(CASE_TIMEOUT) --build "$(TOP_SIM_BUILD)" --run "$(TOP_SIM_RUN)" \
+	  --only $(RELEASE_CASES)
 
 # the coverage builds serve here too, so a run after coverage builds nothing
 test-verilator:

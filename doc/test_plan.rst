@@ -17,6 +17,13 @@ coverage list). The multiplier, lane, twiddle unit, address generator and
 DMA also have unit testbenches (``make test-units``), which are not part
 of the coverage figures below.
 
+Seven four-step cases of the full build take over 100 s of CPU each
+(``fs_full_2p13``, ``fs_full_2p16``, ``fs_coset_full_2p13``,
+``fs_l0_full_2p13``, ``fs_sweep_o8_w256_l4``, ``fs_sweep_o12_w256_l4`` and
+``pw_s3_w256_o12_l4``). They are listed in ``RELEASE_CASES`` in the
+Makefile, left out of ``make test-top`` and CI, and run before a release by
+``make test-release``. Every other case runs in CI, the longest first.
+
 Features and cases
 ------------------
 

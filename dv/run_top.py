@@ -29,6 +29,7 @@ def parse_args():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--cases", default="dv/tests/cases")
     parser.add_argument("--only", nargs="*", default=[], help="case names to run")
+    parser.add_argument("--skip", nargs="*", default=[], help="case names to leave out")
     parser.add_argument("--out", required=True)
     parser.add_argument("--gen", default=shlex.quote(sys.executable)
                         + " dv/model/gen_case.py {case} {out}")
@@ -254,6 +255,10 @@ def main():
         missing = wanted - {p.stem for p in paths}
         if missing:
             sys.exit(f"run_top: no such case: {' '.join(sorted(missing))}")
+    unknown = set(args.skip) - {p.stem for p in paths}
+    if unknown:
+        sys.exit(f"run_top: no such case to skip: {' '.join(sorted(unknown))}")
+    paths = [p for p in paths if p.stem not in set(args.skip)]
     if not paths:
         sys.exit(f"run_top: no cases in {args.cases}")
     cases = [Case(p, out) for p in paths]
