@@ -33,6 +33,10 @@ RAM_MACRO_OPTIONS := +define+BNT_RAM_MACROS -F dv/macros/macros.f
 
 # top-level cases, all when empty, and those run under Verilator as well
 TOP_CASES ?=
+# Four-step cases of the full build that take over 100 s of CPU each. They leave CI to keep it
+# near ten minutes on 8 cores, and make test-release runs them before a release.
+RELEASE_CASES := fs_full_2p13 fs_full_2p16 fs_coset_full_2p13 fs_l0_full_2p13 \
+  fs_sweep_o8_w256_l4 fs_sweep_o12_w256_l4 pw_s3_w256_o12_l4
 VERILATOR_CASES ?= sweep_w16_o6_l1 interrupt non_canonical_w16 bad_root_w16 axi_write_error
 
 # ASAP7 slow corner
@@ -50,17 +54,21 @@ ASAP7_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 REQUIRED_TOOLS := $(SIM_TOOL) $(SYNTH_TOOL) $(VERILATOR) $(SLANG) $(PYTHON) $(CC)
 
 .PHONY: all check check-tools lint elab test test-model test-units test-mul test-top test-verilator \
-  test-macros test-agen-macros \
-  synth synth-mul synth-lane mutants clean
+  test-macros test-agen-macros test-release synth synth-mul synth-lane mutants mutants-seek clean
 
 all: lint elab test
 
-# what CI runs: the Verilator builds of coverage and the mutant runs are heavy, so each
-# of them waits for the steps before it
+# What CI runs. Every step starts at once, and the three that run pools of their own split
+# the cores, half to the top-level cases and a quarter each to coverage and the mutants.
+# Each pool starts its longest runs first.
+TOP_JOBS ?= $(JOBS)
+MUTANT_JOBS ?= $(JOBS)
+CHECK_SPLIT = TOP_JOBS=$(shell echo $$(( ($(JOBS) + 1) / 2 ))) \
+  COVERAGE_JOBS=$(shell echo $$(( ($(JOBS) + 3) / 4 ))) \
+  MUTANT_JOBS=$(shell echo $$(( ($(JOBS) + 3) / 4 )))
+
 check:
-	$(MAKE) lint elab test formal formal-sim
-	$(MAKE) coverage
-	$(MAKE) mutants
+	$(MAKE) $(CHECK_SPLIT) lint elab test formal formal-sim coverage mutants
 
 check-tools:
 	@for tool in $(REQUIRED_TOOLS); do \
@@ -222,14 +230,21 @@ test-reversal-%:
 	grep -E '^reversal test passed, [1-9][0-9]* jobs' $(BUILD)/reversal/$*/sim.log
 
 test-top:
-	$(PYTHON) dv/run_top.py --out $(BUILD)/top --jobs $(JOBS) --seed $(SEED) \
+	$(PYTHON) dv/run_top.py --out $(BUILD)/top --jobs $(TOP_JOBS) --seed $(SEED) \
 	  --timeout $(CASE_TIMEOUT) --build "$(TOP_SIM_BUILD)" --run "$(TOP_SIM_RUN)" \
-	  --macro-options "$(RAM_MACRO_OPTIONS)" $(if $(TOP_CASES),--only $(TOP_CASES))
+	  --macro-options "$(RAM_MACRO_OPTIONS)" $(if $(TOP_CASES),--only $(TOP_CASES),--skip $(RELEASE_CASES))
 
+# before a release, beside formal-release and the long runs
+test-release:
+	$(PYTHON) dv/run_top.py --out $(BUILD)/release --jobs $(JOBS) --seed $(SEED) \
+	  --timeout $(CASE_TIMEOUT) --build "$(TOP_SIM_BUILD)" --run "$(TOP_SIM_RUN)" \
+	  --macro-options "$(RAM_MACRO_OPTIONS)" --only $(RELEASE_CASES)
+
+# the coverage builds serve here too, so a run after coverage builds nothing
 test-verilator:
-	$(PYTHON) dv/run_top.py --out $(BUILD)/top-verilator --jobs $(JOBS) --seed $(SEED) \
-	  --timeout $(CASE_TIMEOUT) --build "$(TOP_VLT_BUILD)" --run "$(TOP_VLT_RUN)" \
-	  --macro-options "$(RAM_MACRO_OPTIONS)" --only $(VERILATOR_CASES)
+	$(PYTHON) dv/run_top.py --out $(BUILD)/top-verilator --builds $(COVERAGE_OUT)/builds \
+	  --jobs $(JOBS) --seed $(SEED) --timeout $(CASE_TIMEOUT) --build "$(COVERAGE_VLT_BUILD)" \
+	  --run "$(COVERAGE_VLT_RUN)" --macro-options "$(RAM_MACRO_OPTIONS)" --only $(VERILATOR_CASES)
 
 # synthesis, full size, slow corner
 synth: export SYNTH_TOP := bnt_top
@@ -264,8 +279,15 @@ synth-lane:
 	  $(addprefix $(CURDIR)/rtl/lane/,bnt_lane_delay.sv bnt_lane_addsub.sv bnt_lane.sv) > $(SYNTH_FILES)
 	$(SYNTH) 2>&1 | tee $(SYNTH_OUT)/synth.log; exit $${PIPESTATUS[0]}
 
+MUTANT_ARGS = --build $(BUILD)/mutants --jobs $(MUTANT_JOBS) --sim-run "$(TOP_SIM_RUN)" \
+  --compile-error '$(SIM_COMPILE_ERROR)'
+
 mutants:
-	$(PYTHON) mutants/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS)
+	$(PYTHON) mutants/mutants.py run $(MUTANT_ARGS)
+
+# fill in the test of every row drawn without one
+mutants-seek:
+	$(PYTHON) mutants/mutants.py seek $(MUTANT_ARGS)
 
 # long runs, not part of check
 LONG_TIMEOUT ?= 259200

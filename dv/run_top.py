@@ -3,11 +3,13 @@
 once per parameter set, simulate, and count the cases that pass.
 
 The build and run commands are templates from the Makefile. Their fields
-{params}, {build}, {seed}, {script} and {max_cycles} are filled in per case.
+{params}, {build}, {seed}, {script} and {max_cycles} are filled in per case,
+and the generator's {case}, {name} and {out}.
 """
 
 import argparse
 import concurrent.futures
+import csv
 import hashlib
 import json
 import os
@@ -15,6 +17,8 @@ import re
 import shlex
 import subprocess
 import sys
+import threading
+import time
 from pathlib import Path
 
 RESULT_LINE = re.compile(r"^tb: (\d+) passed, (\d+) failed\s*$", re.MULTILINE)
@@ -25,10 +29,12 @@ def parse_args():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--cases", default="dv/tests/cases")
     parser.add_argument("--only", nargs="*", default=[], help="case names to run")
+    parser.add_argument("--skip", nargs="*", default=[], help="case names to leave out")
     parser.add_argument("--out", required=True)
     parser.add_argument("--gen", default=shlex.quote(sys.executable)
                         + " dv/model/gen_case.py {case} {out}")
     parser.add_argument("--build", default="", help="build command template")
+    parser.add_argument("--builds", default="", help="folder of the builds (OUT/builds)")
     parser.add_argument("--run", required=True, help="run command template")
     parser.add_argument("--macro-options", default="",
                         help="build options of a case whose build sets macros, which maps "
@@ -67,17 +73,20 @@ def expand(template, fields, params):
 
 
 def run_logged(command, log, timeout):
-    """Run a command into a log file; return (exit code or None on time-out, text)."""
+    """Run a command into a log file; return (exit code or None on time-out, text, CPU
+    seconds)."""
+    expired = []
     with open(log, "w") as handle:
         handle.write(" ".join(shlex.quote(word) for word in command) + "\n")
         handle.flush()
-        try:
-            done = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT,
-                                  timeout=timeout)
-            code = done.returncode
-        except subprocess.TimeoutExpired:
-            code = None
-    return code, Path(log).read_text(errors="replace")
+        process = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT)
+        timer = threading.Timer(timeout, lambda: (expired.append(True), process.kill()))
+        timer.start()
+        _, status, usage = os.wait4(process.pid, 0)
+        timer.cancel()
+        process.returncode = os.waitstatus_to_exitcode(status)
+    code = None if expired else process.returncode
+    return code, Path(log).read_text(errors="replace"), usage.ru_utime + usage.ru_stime
 
 
 class Case:
@@ -91,6 +100,8 @@ class Case:
         self.verdict = None
         self.detail = ""
         self.figures = []
+        self.seconds = 0.0
+        self.cpu = 0.0
         case = json.loads(path.read_text())
         self.max_cycles = case.get("max_cycles")
         self.macros = bool(case.get("build", {}).get("macros", False))
@@ -98,8 +109,9 @@ class Case:
 
 def generate(case, args):
     case.dir.mkdir(parents=True, exist_ok=True)
-    command = expand(args.gen, {"case": str(case.path), "out": str(case.dir)}, [])
-    code, text = run_logged(command, case.dir / "gen.log", args.timeout)
+    fields = {"case": str(case.path), "name": case.name, "out": str(case.dir)}
+    command = expand(args.gen, fields, [])
+    code, _, _ = run_logged(command, case.dir / "gen.log", args.timeout)
     if code != 0:
         return f"generator failed ({'time-out' if code is None else code})"
     params_files = sorted(case.dir.glob("*.params"))
@@ -124,27 +136,50 @@ def generate(case, args):
     return ""
 
 
-def build(key, params, args, out):
-    folder = out / "builds" / key
+def sources_digest():
+    digest = hashlib.sha1()
+    for folder in ("rtl", "dv"):
+        for path in sorted(Path(folder).rglob("*")):
+            if path.suffix in (".sv", ".svh", ".v", ".f", ".vlt", ".cpp", ".h"):
+                digest.update(path.as_posix().encode() + b"\0" + path.read_bytes())
+    return digest.hexdigest()
+
+
+def build(key, params, args, out, digest):
+    folder = Path(args.builds or out / "builds") / key
     folder.mkdir(parents=True, exist_ok=True)
     if not args.build:
         return ""
     command = expand(args.build, {"build": str(folder)}, params)
-    code, _ = run_logged(command, folder / "build.log", args.timeout)
+
+    # a finished build of the same command and sources is used again, so targets that
+    # share a folder share their builds
+    stamp = folder / "build.done"
+    text = " ".join(shlex.quote(word) for word in command) + "\n" + digest + "\n"
+    if stamp.exists() and stamp.read_text() == text:
+        print(f"build {key}: reused", flush=True)
+        return ""
+    stamp.unlink(missing_ok=True)
+    start = time.monotonic()
+    code, _, cpu = run_logged(command, folder / "build.log", args.timeout)
+    print(f"build {key}: {time.monotonic() - start:.0f} s, {cpu:.0f} s of CPU", flush=True)
     if code != 0:
         return f"build failed ({'time-out' if code is None else code}), see {folder}/build.log"
+    stamp.write_text(text)
     return ""
 
 
 def simulate(case, args, out):
     fields = {
-        "build": str(out / "builds" / case.key),
+        "build": str(Path(args.builds or out / "builds") / case.key),
         "seed": str(args.seed),
         "script": str(case.script.resolve()),
         "max_cycles": str(case.max_cycles or args.max_cycles),
     }
     command = expand(args.run, fields, case.params)
-    code, text = run_logged(command, case.dir / "sim.log", args.timeout)
+    start = time.monotonic()
+    code, text, case.cpu = run_logged(command, case.dir / "sim.log", args.timeout)
+    case.seconds = time.monotonic() - start
     case.figures = [match.group(0) for match in FIGURE_LINE.finditer(text)]
     results = RESULT_LINE.findall(text)
     if code is None:
@@ -156,6 +191,64 @@ def simulate(case, args, out):
     if code != 0 or failed or passed == 0:
         return "fail", f"{summary}, exit {code}"
     return "pass", summary
+
+
+def estimates(cases, out, default_cycles):
+    """Expected run time of each case: its CPU time in the last run into the same folder,
+    else its cycle watchdog weighed by lanes and field width."""
+    last = {}
+    table = out / "results.csv"
+    if table.exists():
+        for row in csv.DictReader(table.read_text().splitlines()):
+            last[row["case"]] = float(row.get("cpu_seconds") or 0)
+    expected = {}
+    for case in cases:
+        values = dict(param[2:].split("=", 1) for param in case.params)
+        weight = int(values.get("LANES", "1")) * int(values.get("FIELD_W", "32"))
+        expected[case.name] = (last.get(case.name, 0.0),
+                               (case.max_cycles or default_cycles) * weight)
+    return expected
+
+
+def schedule(cases, args, out):
+    """Run the cases longest first. Without a build step the first run of a parameter set
+    fills the simulator's cache, so the others of its set wait for it."""
+    expected = estimates(cases, out, args.max_cycles)
+    (out / "progress.csv").write_text("case,verdict,seconds,cpu_seconds\n")
+    groups = {}
+    for case in sorted(cases, key=lambda c: expected[c.name], reverse=True):
+        groups.setdefault(case.key, []).append(case)
+    if args.build:
+        ready, waiting = [c for group in groups.values() for c in group], {}
+    else:
+        ready = [group[0] for group in groups.values()]
+        waiting = {key: group[1:] for key, group in groups.items() if len(group) > 1}
+    ready.sort(key=lambda c: expected[c.name], reverse=True)
+    lock = threading.Condition()
+
+    def worker():
+        while True:
+            with lock:
+                while not ready and waiting:
+                    lock.wait()
+                if not ready:
+                    return
+                case = ready.pop(0)
+            result = simulate(case, args, out)
+            with lock:
+                case.verdict, case.detail = result
+                with open(out / "progress.csv", "a", newline="") as handle:
+                    csv.writer(handle, lineterminator="\n").writerow(
+                        [case.name, case.verdict, f"{case.seconds:.1f}", f"{case.cpu:.1f}"])
+                ready.extend(waiting.pop(case.key, []))
+                ready.sort(key=lambda c: expected[c.name], reverse=True)
+                lock.notify_all()
+
+    threads = [threading.Thread(target=worker) for _ in range(args.jobs)]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
 
 
 def main():
@@ -171,6 +264,10 @@ def main():
         missing = wanted - {p.stem for p in paths}
         if missing:
             sys.exit(f"run_top: no such case: {' '.join(sorted(missing))}")
+    unknown = set(args.skip) - {p.stem for p in paths}
+    if unknown:
+        sys.exit(f"run_top: no such case to skip: {' '.join(sorted(unknown))}")
+    paths = [p for p in paths if p.stem not in set(args.skip)]
     if not paths:
         sys.exit(f"run_top: no cases in {args.cases}")
     cases = [Case(p, out) for p in paths]
@@ -186,18 +283,15 @@ def main():
         groups = {}
         for case in ready:
             groups.setdefault(case.key, []).append(case)
-        builds = {key: pool.submit(build, key, group[0].params, args, out)
+        digest = sources_digest() if args.build else ""
+        builds = {key: pool.submit(build, key, group[0].params, args, out, digest)
                   for key, group in groups.items()}
-        first = [group[0] for group in groups.values()] if not args.build else []
         for key, future in builds.items():
             problem = future.result()
             if problem:
                 for case in groups[key]:
                     case.verdict, case.detail = "fail", problem
-        for phase in (first, [c for c in ready if c not in first]):
-            phase = [c for c in phase if c.verdict is None]
-            for case, result in zip(phase, pool.map(lambda c: simulate(c, args, out), phase)):
-                case.verdict, case.detail = result
+    schedule([c for c in ready if c.verdict is None], args, out)
 
     passed = failed = 0
     unexpected = []
@@ -205,7 +299,7 @@ def main():
         tag = case.verdict
         if case.name in known:
             tag = "known-fail" if case.verdict == "fail" else "pass, listed as known failure"
-        print(f"{case.name}: {tag}: {case.detail}")
+        print(f"{case.name}: {tag}: {case.detail} ({case.seconds:.0f} s, {case.cpu:.0f} s of CPU)")
         for figure in case.figures:
             print(f"  {figure}")
         if case.verdict == "pass":
@@ -214,6 +308,15 @@ def main():
             failed += 1
             if case.name not in known:
                 unexpected.append(case.name)
+    with open(out / "results.csv", "w", newline="") as handle:
+        writer = csv.writer(handle, lineterminator="\n")
+        writer.writerow(["case", "verdict", "seconds", "cpu_seconds", "detail"])
+        for case in cases:
+            writer.writerow([case.name, case.verdict, f"{case.seconds:.1f}", f"{case.cpu:.1f}",
+                             case.detail])
+    longest = max(cases, key=lambda c: c.seconds)
+    print(f"run_top: {sum(c.cpu for c in cases):.0f} s of CPU in the runs, the longest "
+          f"{longest.name} at {longest.seconds:.0f} s")
     print(f"test: {passed} passed, {failed} failed")
     if unexpected:
         print(f"run_top: failures not in {args.known}: {' '.join(unexpected)}")
