@@ -234,7 +234,7 @@ test-top:
 	  --timeout $(CASE_TIMEOUT) --build "$(TOP_SIM_BUILD)" --run "$(TOP_SIM_RUN)" \
 	  --macro-options "$(RAM_MACRO_OPTIONS)" $(if $(TOP_CASES),--only $(TOP_CASES),--skip $(RELEASE_CASES))
 
-# before a release, beside formal-release and the long runs
+# before a release, beside formal-long and the long runs
 test-release:
 	$(PYTHON) dv/run_top.py --out $(BUILD)/release --jobs $(JOBS) --seed $(SEED) \
 	  --timeout $(CASE_TIMEOUT) --build "$(TOP_SIM_BUILD)" --run "$(TOP_SIM_RUN)" \
