@@ -1,0 +1,35 @@
+# layout of the blocks under syn/pnr, each from its own synthesis netlist
+
+LAYOUT_TOOL ?= laypnr
+PNR_BLOCKS ?= bnt_top bnt_mont_mul bnt_lane bnt_twiddle bnt_dma_rd bnt_dma_wr
+PNR_CORES ?= 4
+
+PNR_CONFIG = $(CURDIR)/syn/pnr/$(1)/config.mk
+PNR_WORK = $(abspath $(BUILD)/pnr/$(1))
+PNR_RESULTS = $(call PNR_WORK,$(1))/results/asap7/$(1)/base
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile FLOW_HOME=$(FLOW_HOME) \
+  DESIGN_CONFIG=$(call PNR_CONFIG,$(1)) WORK_HOME=$(call PNR_WORK,$(1)) \
+  OPENROAD_EXE=$(shell command -v $(LAYOUT_TOOL)) NUM_CORES=$(PNR_CORES) \
+  SYNTH_NETLIST_FILES=$(call PNR_WORK,$(1))/synth/$(1).v
+PNR_PAIRS = $(if $(1),$(word 1,$(1))=$(word 2,$(1)) $(call PNR_PAIRS,$(wordlist 3,$(words $(1)),$(1))))
+PNR_SETTING = $(shell $(call PNR_FLOW,$(1)) print-$(2) | sed -n 's/^$(2): //p')
+
+.PHONY: pnr $(addprefix pnr-,$(PNR_BLOCKS))
+
+pnr: $(addprefix pnr-,$(PNR_BLOCKS))
+	$(PYTHON) tools/pnr_report.py $(foreach block,$(PNR_BLOCKS),$(call PNR_WORK,$(block)))
+
+# A netlist that misses the clock in synthesis still goes on to layout, which times it again.
+$(addprefix pnr-,$(PNR_BLOCKS)): pnr-%:
+	rm -rf $(addprefix $(call PNR_WORK,$*)/,synth results logs reports objects end_time)
+	mkdir -p $(call PNR_WORK,$*)/synth
+	date +%s > $(call PNR_WORK,$*)/start_time
+	SYNTH_TOP=$* SYNTH_FILES=rtl/bnt.f SYNTH_OUT=$(call PNR_WORK,$*)/synth \
+	  SYNTH_SDC="$(call PNR_SETTING,$*,SDC_FILE)" \
+	  SYNTH_PARAMS="$(call PNR_PAIRS,$(call PNR_SETTING,$*,VERILOG_TOP_PARAMS))" \
+	  SYNTH_LIBS="$(ASAP7_SLOW_LIBS)" SYNTH_MACRO_LIBS="$(ASAP7_MACRO_LIBS)" \
+	  SYNTH_DONT_USE="$(ASAP7_DONT_USE)" SYNTH_THREADS=$(PNR_CORES) \
+	  $(SYNTH) > $(call PNR_WORK,$*)/synth/synth.log 2>&1 || test -s $(call PNR_WORK,$*)/synth/$*.v
+	$(call PNR_FLOW,$*) synth
+	$(call PNR_FLOW,$*) -o $(call PNR_RESULTS,$*)/1_2_yosys.v -o $(call PNR_RESULTS,$*)/1_2_yosys.sdc finish
+	date +%s > $(call PNR_WORK,$*)/end_time
