@@ -3,6 +3,7 @@ SHELL := /bin/bash
 include tools/tools.mk
 include dv/coverage/coverage.mk
 include formal/formal.mk
+include tools/pnr.mk
 
 BUILD ?= build
 PYTHON ?= python3

@@ -1,0 +1,10 @@
+include $(dir $(DESIGN_CONFIG))../asap7.mk
+
+export DESIGN_NAME = bnt_mont_mul
+export DESIGN_NICKNAME = bnt_mont_mul
+export SDC_FILE = $(dir $(DESIGN_CONFIG))../../bnt_mont_mul.sdc
+
+export VERILOG_TOP_PARAMS = FIELD_W 256
+
+export CORE_UTILIZATION = 50
+export PLACE_DENSITY = 0.6
