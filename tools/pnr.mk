@@ -7,7 +7,8 @@ PNR_CORES ?= 4
 PNR_CONFIG = $(CURDIR)/syn/pnr/$(1)/config.mk
 PNR_WORK = $(abspath $(BUILD)/pnr/$(1))
 PNR_RESULTS = $(call PNR_WORK,$(1))/results/asap7/$(1)/base
-PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile FLOW_HOME=$(FLOW_HOME) \
+# the flow's own targets are not safe to run in parallel, so each block runs serially
+PNR_FLOW = $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile FLOW_HOME=$(FLOW_HOME) \
   DESIGN_CONFIG=$(call PNR_CONFIG,$(1)) WORK_HOME=$(call PNR_WORK,$(1)) \
   OPENROAD_EXE=$(shell command -v $(LAYOUT_TOOL)) NUM_CORES=$(PNR_CORES) \
   SYNTH_NETLIST_FILES=$(call PNR_WORK,$(1))/synth/$(1).v
