@@ -10,7 +10,10 @@ export VERILOG_TOP_PARAMS = LANES 1 LOG_ONCHIP 10 FIELD_W 64 MODULUS 256'h7fffff
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
 
-export CORE_UTILIZATION = 40
+# Each macro has its pins on one side edge, on the layer that its neighbours block, so the
+# channels between macros are kept wide enough for every pin to turn upwards.
+export MACRO_PLACE_HALO = 10 4
+
+export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.55
