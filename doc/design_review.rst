@@ -114,9 +114,14 @@ First review
      - The full-width multiplier is far above the 40,000 cells that one
        layout run takes.
      - release gate
-     - Layout takes the multiplier at a reduced width and its full-width
-       parts as units. Full width goes through synthesis and timing.
-     - ``make synth-mul``; layout is open
+     - Layout takes the multiplier, the lane, the twiddle unit and the DMA
+       units as blocks of their own, and the top level at one lane,
+       2^10-entry buffers and a 64-bit field. The full design goes through
+       synthesis and timing.
+     - ``make synth``; ``make pnr`` (the multiplier, the lane and both DMA
+       units are routed with no router violation and meet setup and hold,
+       the top level is not yet routed clean and the twiddle unit has not
+       been laid out, see the known issues)
    * - R12
      - A four-step tile with 64-byte aligned addresses could cross a 4 KiB
        boundary.
