@@ -118,10 +118,10 @@ First review
        units as blocks of their own, and the top level at one lane,
        2^10-entry buffers and a 64-bit field. The full design goes through
        synthesis and timing.
-     - ``make synth``; ``make pnr`` (the multiplier, the lane and both DMA
-       units are routed with no router violation and meet setup and hold,
-       the top level is not yet routed clean and the twiddle unit has not
-       been laid out, see the known issues)
+     - ``make synth``; ``make pnr`` (the multiplier, the lane, the twiddle
+       unit and both DMA units are routed with no router violation and meet
+       setup and hold, the top level is not yet routed clean, see the known
+       issues)
    * - R12
      - A four-step tile with 64-byte aligned addresses could cross a 4 KiB
        boundary.
