@@ -87,7 +87,12 @@ set_reset_inputs [env_or SYNTH_RESET i_rst_n]
 # registers keep their polarity so that the netlist can be checked against the rtl
 set_design_rules -same_polarity
 read_sdc [env_or SYNTH_SDC syn/$top.sdc]
-synthesize -effort [env_or SYNTH_EFFORT medium]
+set synth_options [list -effort [env_or SYNTH_EFFORT medium]]
+set stages [env_or SYNTH_STAGES ""]
+if {$stages ne ""} {
+  lappend synth_options -stages $stages
+}
+synthesize {*}$synth_options
 
 report_results
 report_results > $out/results.txt
@@ -101,6 +106,9 @@ puts $handle $slack
 close $handle
 if {$slack < 0} {
   puts "synth: $top misses the clock, worst slack $slack"
-  exit 1
+  if {[env_or SYNTH_SLACK_CHECK 1]} {
+    exit 1
+  }
+} else {
+  puts "synth: $top meets the clock, worst slack $slack"
 }
-puts "synth: $top meets the clock, worst slack $slack"

@@ -31,3 +31,12 @@ ELAB_LINT = $(SYNTH_TOOL) lint --top bnt_top --rules chip --no-latches \
 
 # synthesis, settings passed as SYNTH_* variables in the environment
 SYNTH = $(SYNTH_TOOL) tools/synth.tcl
+
+# equivalence of a netlist with its rtl
+# $(EQUIV) top netlist file_list folder parameters, with EQUIV_* settings in the environment
+EQUIV = tools/equiv.sh
+
+# gate-level runs of $(GLS_NETLIST) from unknown values, cell models without timing
+GLS_SIM_RUN = $(SIM_TOOL) sim -nospecify +define+BNT_NETLIST $(GLS_NETLIST) $(ASAP7_CELL_MODELS) \
+  -F dv/macros/macros.f -f dv/tb/tb.f --top tb_top --seed {seed} --cache {build} {params} \
+  +script={script} +max_cycles={max_cycles}
