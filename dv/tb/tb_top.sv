@@ -72,12 +72,17 @@ module tb_top #(
   logic axi_rready;
   logic irq;
 
+  // a netlist has its parameters fixed at synthesis, so the testbench's own must match them
+`ifdef BNT_NETLIST
+  bnt_top u_dut (
+`else
   bnt_top #(
       .LANES(LANES),
       .LOG_ONCHIP(LOG_ONCHIP),
       .FIELD_W(FIELD_W),
       .MODULUS(MODULUS)
   ) u_dut (
+`endif
       .i_clk(clk),
       .i_rst_n(rst_n),
       .i_psel(psel),
@@ -813,6 +818,33 @@ module tb_top #(
     $fclose(file);
     finish_run();
   end
+
+`ifdef BNT_NETLIST
+  // control outputs known out of reset
+  localparam int REPORTED_UNKNOWNS = 4;
+
+  wire [7:0] control_outputs = {
+    pready, pslverr, axi_awvalid, axi_wvalid, axi_bready, axi_arvalid, axi_rready, irq
+  };
+  logic rst_n_last = 1'b0;
+  int unsigned reset_exits = 0;
+  int unsigned unknown_cycles = 0;
+
+  always @(posedge clk) begin
+    rst_n_last <= rst_n;
+    if (rst_n && !rst_n_last) begin
+      reset_exits++;
+      if (!$isunknown(control_outputs)) pass_check();
+      else
+        fail_check($sformatf(
+                   "control outputs unknown leaving reset %0d: %b", reset_exits, control_outputs));
+    end else if (rst_n && $isunknown(control_outputs)) begin
+      tb_errors++;
+      if (unknown_cycles++ < REPORTED_UNKNOWNS)
+        $display("tb: cycle %0d: control outputs unknown: %b", cycle, control_outputs);
+    end
+  end
+`endif
 
   // interrupt during reset
   a_no_irq_in_reset :
