@@ -46,7 +46,7 @@ ASAP7_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 REQUIRED_TOOLS := $(SIM_TOOL) $(SYNTH_TOOL) $(VERILATOR) $(SLANG) $(PYTHON) $(CC)
 
 .PHONY: all check check-tools lint elab test test-model test-units test-mul test-top test-verilator \
-  synth synth-mul synth-lane mutants clean
+  synth synth-mul synth-lane synth-reduced equiv gls gls-synth mutants clean
 
 all: lint elab test
 
@@ -227,6 +227,96 @@ synth-lane:
 	printf '%s\n' '$(CURDIR)/rtl/bnt_pkg.sv' '-F $(CURDIR)/rtl/mont_mul.f' \
 	  $(addprefix $(CURDIR)/rtl/lane/,bnt_lane_delay.sv bnt_lane_addsub.sv bnt_lane.sv) > $(SYNTH_FILES)
 	$(SYNTH) 2>&1 | tee $(SYNTH_OUT)/synth.log; exit $${PIPESTATUS[0]}
+
+# reduced top level of the layout, synthesized alone for the gate-level runs
+REDUCED_PARAMS := LANES=1 LOG_ONCHIP=10 FIELD_W=64 MODULUS=256'h7ffffff900000001
+REDUCED_NETLIST := $(BUILD)/synth/bnt_top_reduced/bnt_top.v
+
+synth-reduced: export SYNTH_TOP := bnt_top
+synth-reduced: export SYNTH_FILES := rtl/bnt.f
+synth-reduced: export SYNTH_SDC := syn/bnt_top.sdc
+synth-reduced: export SYNTH_OUT := $(BUILD)/synth/bnt_top_reduced
+synth-reduced: export SYNTH_PARAMS := $(REDUCED_PARAMS)
+synth-reduced: export SYNTH_LIBS := $(ASAP7_SLOW_LIBS)
+synth-reduced: export SYNTH_MACRO_LIBS := $(ASAP7_MACRO_LIBS)
+synth-reduced: export SYNTH_DONT_USE := $(ASAP7_DONT_USE)
+synth-reduced: export SYNTH_THREADS := $(JOBS)
+
+# timing of the reduced build is judged after layout, so a missed clock here only warns
+synth-reduced: export SYNTH_SLACK_CHECK := 0
+
+synth-reduced:
+	mkdir -p $(SYNTH_OUT)
+	$(SYNTH) 2>&1 | tee $(SYNTH_OUT)/synth.log; exit $${PIPESTATUS[0]}
+
+# routed netlists of the layout flow, one flow folder per block
+PNR_BUILD ?= $(BUILD)/pnr
+routed_netlist = $(wildcard $(PNR_BUILD)/$(1)/results/asap7/*/base/6_final.v)
+
+# equivalence of each routed block with its rtl
+EQUIV_BLOCKS := bnt_mont_mul bnt_lane bnt_twiddle bnt_dma_rd bnt_dma_wr bnt_top
+EQUIV_THREADS ?= 3
+EQUIV_BUDGET_S ?= 3600
+EQUIV_LIBS := $(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)
+
+bnt_mont_mul_EQUIV_FILES := rtl/bnt_pkg.sv -F rtl/mont_mul.f
+bnt_lane_EQUIV_FILES := rtl/bnt_pkg.sv -F rtl/mont_mul.f \
+  rtl/lane/bnt_lane_delay.sv rtl/lane/bnt_lane_addsub.sv rtl/lane/bnt_lane.sv
+bnt_twiddle_EQUIV_FILES := rtl/bnt_pkg.sv -F rtl/mont_mul.f -F rtl/datapath.f -F rtl/twiddle.f
+bnt_dma_rd_EQUIV_FILES := rtl/bnt_pkg.sv -F rtl/dma.f
+bnt_dma_wr_EQUIV_FILES := rtl/bnt_pkg.sv -F rtl/dma.f
+bnt_top_EQUIV_FILES := -F rtl/bnt.f
+
+bnt_mont_mul_EQUIV_PARAMS ?= FIELD_W=256
+bnt_lane_EQUIV_PARAMS ?= FIELD_W=256
+bnt_twiddle_EQUIV_PARAMS ?=
+bnt_dma_rd_EQUIV_PARAMS ?=
+bnt_dma_wr_EQUIV_PARAMS ?=
+bnt_top_EQUIV_PARAMS ?= $(REDUCED_PARAMS)
+
+bnt_mont_mul_EQUIV_SDC := syn/bnt_mont_mul.sdc
+bnt_lane_EQUIV_SDC := syn/bnt_lane.sdc
+bnt_top_EQUIV_SDC := syn/bnt_top.sdc
+
+# every block is tried, and the target fails if any of them is not proved
+equiv:
+	@failed=""; \
+	for block in $(EQUIV_BLOCKS); do \
+	  $(MAKE) --no-print-directory equiv-$$block || failed="$$failed $$block"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "equiv: not proved:$$failed"; exit 1; fi; \
+	echo "equiv: all $(words $(EQUIV_BLOCKS)) blocks proved"
+
+equiv-%:
+	mkdir -p $(BUILD)/equiv/$*
+	printf '%s\n' $(foreach word,$($*_EQUIV_FILES),$(if $(filter -F,$(word)),-F,$(CURDIR)/$(word))) \
+	  > $(BUILD)/equiv/$*/files.f
+	@test "$(words $(call routed_netlist,$*))" = 1 || \
+	  { echo "equiv: $*: no single routed netlist under $(PNR_BUILD)/$*"; exit 1; }
+	EQUIV_LIBS="$(EQUIV_LIBS)" EQUIV_SDC="$($*_EQUIV_SDC)" EQUIV_THREADS=$(EQUIV_THREADS) \
+	  EQUIV_BUDGET_S=$(EQUIV_BUDGET_S) EQUIV_HINTS="$($*_EQUIV_HINTS)" \
+	  $(EQUIV) $* $(call routed_netlist,$*) $(BUILD)/equiv/$*/files.f $(BUILD)/equiv/$*/run \
+	  $($*_EQUIV_PARAMS) 2>&1 | tee $(BUILD)/equiv/$*/equiv.log; exit $${PIPESTATUS[0]}
+
+# gate-level runs of the reduced top level from unknown values, on the routed netlist, or on
+# the synthesized one with gls-synth
+ASAP7_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GLS_CASES := dv/tests/cases/gls
+GLS_JOBS ?= 3
+GLS_RUN = $(PYTHON) dv/run_top.py --cases $(GLS_CASES) --jobs $(GLS_JOBS) --seed $(SEED) \
+  --timeout $(GLS_TIMEOUT) --run "$(GLS_SIM_RUN)"
+GLS_TIMEOUT ?= 7200
+
+gls: GLS_NETLIST = $(call routed_netlist,bnt_top)
+gls:
+	@test "$(words $(GLS_NETLIST))" = 1 || \
+	  { echo "gls: no single routed netlist under $(PNR_BUILD)/bnt_top"; exit 1; }
+	$(GLS_RUN) --out $(BUILD)/gls/routed
+
+gls-synth: GLS_NETLIST = $(REDUCED_NETLIST)
+gls-synth: synth-reduced
+	$(GLS_RUN) --out $(BUILD)/gls/synth
 
 mutants:
 	$(PYTHON) mutants/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS)
