@@ -269,14 +269,11 @@ bnt_top_EQUIV_FILES := -F rtl/bnt.f
 
 bnt_mont_mul_EQUIV_PARAMS ?= FIELD_W=256
 bnt_lane_EQUIV_PARAMS ?= FIELD_W=256
-bnt_twiddle_EQUIV_PARAMS ?=
-bnt_dma_rd_EQUIV_PARAMS ?=
-bnt_dma_wr_EQUIV_PARAMS ?=
+bnt_twiddle_EQUIV_PARAMS ?= LANES=1 LOG_ONCHIP=8 FIELD_W=256
+bnt_dma_rd_EQUIV_PARAMS ?= LOG_ONCHIP=12 FIELD_W=256
+bnt_dma_wr_EQUIV_PARAMS ?= LOG_ONCHIP=12 FIELD_W=256
 bnt_top_EQUIV_PARAMS ?= $(REDUCED_PARAMS)
 
-bnt_mont_mul_EQUIV_SDC := syn/bnt_mont_mul.sdc
-bnt_lane_EQUIV_SDC := syn/bnt_lane.sdc
-bnt_top_EQUIV_SDC := syn/bnt_top.sdc
 
 # every block is tried, and the target fails if any of them is not proved
 equiv:
@@ -293,7 +290,7 @@ equiv-%:
 	  > $(BUILD)/equiv/$*/files.f
 	@test "$(words $(call routed_netlist,$*))" = 1 || \
 	  { echo "equiv: $*: no single routed netlist under $(PNR_BUILD)/$*"; exit 1; }
-	EQUIV_LIBS="$(EQUIV_LIBS)" EQUIV_SDC="$($*_EQUIV_SDC)" EQUIV_THREADS=$(EQUIV_THREADS) \
+	EQUIV_LIBS="$(EQUIV_LIBS)" EQUIV_SDC="$(or $($*_EQUIV_SDC),syn/$*.sdc)" EQUIV_THREADS=$(EQUIV_THREADS) \
 	  EQUIV_BUDGET_S=$(EQUIV_BUDGET_S) EQUIV_HINTS="$($*_EQUIV_HINTS)" \
 	  $(EQUIV) $* $(call routed_netlist,$*) $(BUILD)/equiv/$*/files.f $(BUILD)/equiv/$*/run \
 	  $($*_EQUIV_PARAMS) 2>&1 | tee $(BUILD)/equiv/$*/equiv.log; exit $${PIPESTATUS[0]}
