@@ -483,6 +483,69 @@ Uncovered code
      - default arms of the stream state and of the operand select
      - every state and operand code has its own arm
 
+Netlists
+--------
+
+The layout flow takes the reduced top level (one lane, ``LOG_ONCHIP`` 10,
+``FIELD_W`` 64, modulus ``0x7ffffff900000001``) and five units on their
+own. Two checks run on its netlists, outside ``make check``, after
+``make pnr``.
+
+``make equiv`` proves each routed netlist equal to its RTL, one block at a
+time. The RAM macros are compared at their pins. The target fails unless
+every block is proved, and a proof that ends without an answer within its
+budget counts as a failure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Parameters
+   * - ``bnt_mont_mul``
+     - ``FIELD_W`` 256
+   * - ``bnt_lane``
+     - ``FIELD_W`` 256
+   * - ``bnt_twiddle``
+     - ``LANES`` 1, ``LOG_ONCHIP`` 8, ``FIELD_W`` 256
+   * - ``bnt_dma_rd``, ``bnt_dma_wr``
+     - ``LOG_ONCHIP`` 12, ``FIELD_W`` 256
+   * - ``bnt_top``
+     - the reduced top level
+
+The reference of the reduced top level holds unknown values, because the
+address generator selects a lane's twiddle with an index that can pass the
+end of its one-entry array when ``LANES`` is 1 (``bnt_agen.sv``, the lane
+operand select). Its proof therefore lets the netlist take any value where
+the RTL gives x.
+
+``make gls`` runs the cases of ``dv/tests/cases/gls`` on the routed
+netlist of the reduced top level, and ``make gls-synth`` on its synthesized
+netlist. The netlist is simulated without delays, with the ASAP7 cell
+models and the register-file models of ``dv/macros``, and every flip-flop
+and macro word starts at X. The testbench is built with ``BNT_NETLIST``
+defined, which connects the netlist without parameter overrides. The
+model's expected values are the same as for the RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Content
+   * - ``gls_resident``
+     - a 2^10-point forward job in the scratchpad and an 8-point inverse
+       job, with 0, 1 and P-1 in the source
+   * - ``gls_fourstep_l0``
+     - a 2^11-point forward four-step job in natural layout (LAYOUT 0),
+       with its bit-reversal pass
+   * - ``gls_reset_traffic``
+     - a reset while two jobs run, an APB read in the first cycle after
+       it, the registers' reset values, then a new ring and a job
+
+In every case the testbench checks that ``o_pready``, ``o_pslverr``,
+``o_irq``, the AXI valids and ``o_axi_bready`` and ``o_axi_rready`` are
+known at each exit from reset, and counts as an error every later cycle in
+which one of them is unknown.
+
 Gaps
 ----
 
