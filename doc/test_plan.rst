@@ -540,6 +540,10 @@ model's expected values are the same as for the RTL.
    * - ``gls_reset_traffic``
      - a reset while two jobs run, an APB read in the first cycle after
        it, the registers' reset values, then a new ring and a job
+   * - ``gls_errors``
+     - a read error in the middle of a load, a bad root and an input not
+       below the modulus, each followed by a job of another size, with the
+       completion interrupt
 
 In every case the testbench checks that ``o_pready``, ``o_pslverr``,
 ``o_irq``, the AXI valids and ``o_axi_bready`` and ``o_axi_rready`` are
