@@ -301,8 +301,9 @@ ASAP7_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GLS_CASES := dv/tests/cases/gls
 GLS_JOBS ?= 3
+GLS_ONLY ?=
 GLS_RUN = $(PYTHON) dv/run_top.py --cases $(GLS_CASES) --jobs $(GLS_JOBS) --seed $(SEED) \
-  --timeout $(GLS_TIMEOUT) --run "$(GLS_SIM_RUN)"
+  --timeout $(GLS_TIMEOUT) --run "$(GLS_SIM_RUN)" $(if $(GLS_ONLY),--only $(GLS_ONLY))
 GLS_TIMEOUT ?= 7200
 
 gls: GLS_NETLIST = $(call routed_netlist,bnt_top)
@@ -312,8 +313,11 @@ gls:
 	$(GLS_RUN) --out $(BUILD)/gls/routed
 
 gls-synth: GLS_NETLIST = $(REDUCED_NETLIST)
-gls-synth: synth-reduced
+gls-synth: $(REDUCED_NETLIST)
 	$(GLS_RUN) --out $(BUILD)/gls/synth
+
+$(REDUCED_NETLIST): $(shell find rtl -name '*.sv' -o -name '*.f') syn/bnt_top.sdc tools/synth.tcl
+	$(MAKE) synth-reduced
 
 mutants:
 	$(PYTHON) mutants/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS)
