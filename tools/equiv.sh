@@ -1,20 +1,16 @@
 #!/usr/bin/env bash
-# usage: equiv.sh TOP NETLIST FILE_LIST OUT [NAME=VALUE ..]
-# settings from the environment: EQUIV_LIBS (standard cells, then macros), EQUIV_SDC,
-# EQUIV_HINTS (a stages folder of the synthesis that made NETLIST, else one is built here),
-# EQUIV_BUDGET_S, EQUIV_THREADS
+# usage: equiv.sh NETLIST OUT
+# The block is described by the SYNTH_* settings of synth.tcl, the same as for its synthesis;
+# EQUIV_BUDGET_S and EQUIV_THREADS set the proof's budget.
 set -euo pipefail
 
-top=$1
-netlist=$2
-file_list=$3
-out=$4
-shift 4
-params=("$@")
-
+netlist=$1
+out=$2
+top=${SYNTH_TOP:?no top module}
 budget=${EQUIV_BUDGET_S:-3600}
 threads=${EQUIV_THREADS:-3}
-read -r -a libs <<<"${EQUIV_LIBS:?no liberty files}"
+read -r -a libs <<<"${SYNTH_LIBS:?no liberty files} ${SYNTH_MACRO_LIBS:-}"
+read -r -a params <<<"${SYNTH_PARAMS:-}"
 
 [[ -f $netlist ]] || { echo "equiv: $top: no netlist at $netlist"; exit 1; }
 
@@ -22,10 +18,11 @@ read -r -a libs <<<"${EQUIV_LIBS:?no liberty files}"
 # with every input one folder below
 mkdir -p "$out"
 out=$(realpath "$out")
-rm -rf "$out/in"
+rm -rf "$out/in" "$out/synth"
 mkdir -p "$out/in"
 cp "$netlist" "$out/in/net.v"
 
+# reference
 lib_args=()
 for lib in "${libs[@]}"; do
   lib_args+=(--lib "$lib")
@@ -34,36 +31,36 @@ param_args=()
 for param in "${params[@]}"; do
   param_args+=(-G "$param")
 done
-
-# reference
 gatesyn ref --top "$top" "${lib_args[@]}" "${param_args[@]}" -o "$out/in/ref.v" \
-  --findings "$out/in/findings.txt" -F "$file_list" > "$out/ref.log" 2>&1 ||
+  --findings "$out/in/findings.txt" -F "$SYNTH_FILES" > "$out/ref.log" 2>&1 ||
   { tail -20 "$out/ref.log"; echo "equiv: $top: reference not written"; exit 1; }
+if grep -Eq '^stop\b' "$out/in/findings.txt"; then
+  echo "equiv: $top: reference stopped"
+  exit 1
+fi
 
-# hints
-if [[ -n ${EQUIV_HINTS:-} ]]; then
-  [[ -d $EQUIV_HINTS ]] || { echo "equiv: $top: no hints folder $EQUIV_HINTS"; exit 1; }
-  cp -r "$EQUIV_HINTS" "$out/in/stages"
-else
-  sdc_args=()
-  [[ -n ${EQUIV_SDC:-} ]] && sdc_args=(--sdc "$EQUIV_SDC")
-  gatesyn --top "$top" "${lib_args[@]}" "${sdc_args[@]}" "${param_args[@]}" --same-polarity \
-    --threads "$threads" --stages "$out/in/stages" -o "$out/synth.v" -F "$file_list" \
-    > "$out/stages.log" 2>&1 ||
-    { tail -20 "$out/stages.log"; echo "equiv: $top: synthesis for hints failed"; exit 1; }
+# The stages of a synthesis guide the search. Synthesis is repeatable, so the same settings as
+# the layout flow give the netlist that was placed, and the stages describe it.
+SYNTH_OUT="$out/synth" SYNTH_STAGES="$out/in/stages" SYNTH_SLACK_CHECK=0 \
+  SYNTH_THREADS="$threads" gatesyn "$(dirname "$0")/synth.tcl" > "$out/stages.log" 2>&1 ||
+  { tail -20 "$out/stages.log"; echo "equiv: $top: synthesis for the stages failed"; exit 1; }
+layout_input=$(dirname "$netlist")/1_2_yosys.v
+if [[ -f $layout_input ]]; then
+  if cmp -s "$layout_input" "$out/synth/$top.v"; then
+    echo "equiv: $top: stages from a synthesis equal to the layout's input"
+  else
+    echo "equiv: $top: stages from a synthesis that differs from the layout's input"
+  fi
 fi
 
 # Values that the rtl leaves open (x, undriven) are taken as don't care, and each is listed
 # here, so that a pass under this relaxation is visible in the log.
 golden_x=free
-if grep -Eq '^(x|z|undriven|full_case|parallel_case)\b' "$out/in/findings.txt"; then
+open_values='^(x|z|undriven|full_case|parallel_case)\b'
+if grep -Eq "$open_values" "$out/in/findings.txt"; then
   golden_x=dont_care
   echo "equiv: $top: reference leaves values open, golden_x dont_care:"
-  grep -E '^(x|z|undriven|full_case|parallel_case)\b' "$out/in/findings.txt" | sed 's/^/  /'
-fi
-if grep -Eq '^stop\b' "$out/in/findings.txt"; then
-  echo "equiv: $top: reference stopped"
-  exit 1
+  grep -E "$open_values" "$out/in/findings.txt" | sed 's/^/  /'
 fi
 
 # Physical cells of the layout (taps, fillers, decaps) carry no logic and have no Liberty
@@ -95,7 +92,7 @@ start=$(date +%s)
 status=0
 (cd "$out" && eqcheck --config job.yaml > run.log 2>&1) || status=$?
 seconds=$(($(date +%s) - start))
-tail -5 "$out/run.log"
+grep -E 'Verdict' "$out/run.log" | tail -1 || true
 
 case $status in
   0) echo "equiv: $top: equivalent in $seconds s" ;;

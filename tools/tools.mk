@@ -33,7 +33,7 @@ ELAB_LINT = $(SYNTH_TOOL) lint --top bnt_top --rules chip --no-latches \
 SYNTH = $(SYNTH_TOOL) tools/synth.tcl
 
 # equivalence of a netlist with its rtl
-# $(EQUIV) top netlist file_list folder parameters, with EQUIV_* settings in the environment
+# $(EQUIV) netlist folder, with the block's SYNTH_* and EQUIV_* settings in the environment
 EQUIV = tools/equiv.sh
 
 # gate-level runs of $(GLS_NETLIST) from unknown values, cell models without timing
