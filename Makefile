@@ -253,19 +253,12 @@ synth-reduced:
 PNR_BUILD ?= $(BUILD)/pnr
 routed_netlist = $(wildcard $(PNR_BUILD)/$(1)/results/asap7/*/base/6_final.v)
 
-# equivalence of each routed block with its rtl
+# equivalence of each routed block with its rtl, each block described as the layout flow
+# synthesizes it
 EQUIV_BLOCKS := bnt_mont_mul bnt_lane bnt_twiddle bnt_dma_rd bnt_dma_wr bnt_top
 EQUIV_THREADS ?= 3
 EQUIV_BUDGET_S ?= 3600
-EQUIV_LIBS := $(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)
-
-bnt_mont_mul_EQUIV_FILES := rtl/bnt_pkg.sv -F rtl/mont_mul.f
-bnt_lane_EQUIV_FILES := rtl/bnt_pkg.sv -F rtl/mont_mul.f \
-  rtl/lane/bnt_lane_delay.sv rtl/lane/bnt_lane_addsub.sv rtl/lane/bnt_lane.sv
-bnt_twiddle_EQUIV_FILES := rtl/bnt_pkg.sv -F rtl/mont_mul.f -F rtl/datapath.f -F rtl/twiddle.f
-bnt_dma_rd_EQUIV_FILES := rtl/bnt_pkg.sv -F rtl/dma.f
-bnt_dma_wr_EQUIV_FILES := rtl/bnt_pkg.sv -F rtl/dma.f
-bnt_top_EQUIV_FILES := -F rtl/bnt.f
+EQUIV_SDC_DIR ?= syn
 
 bnt_mont_mul_EQUIV_PARAMS ?= FIELD_W=256
 bnt_lane_EQUIV_PARAMS ?= FIELD_W=256
@@ -273,7 +266,6 @@ bnt_twiddle_EQUIV_PARAMS ?= LANES=1 LOG_ONCHIP=8 FIELD_W=256
 bnt_dma_rd_EQUIV_PARAMS ?= LOG_ONCHIP=12 FIELD_W=256
 bnt_dma_wr_EQUIV_PARAMS ?= LOG_ONCHIP=12 FIELD_W=256
 bnt_top_EQUIV_PARAMS ?= $(REDUCED_PARAMS)
-
 
 # every block is tried, and the target fails if any of them is not proved
 equiv:
@@ -285,15 +277,15 @@ equiv:
 	echo "equiv: all $(words $(EQUIV_BLOCKS)) blocks proved"
 
 equiv-%:
-	mkdir -p $(BUILD)/equiv/$*
-	printf '%s\n' $(foreach word,$($*_EQUIV_FILES),$(if $(filter -F,$(word)),-F,$(CURDIR)/$(word))) \
-	  > $(BUILD)/equiv/$*/files.f
 	@test "$(words $(call routed_netlist,$*))" = 1 || \
 	  { echo "equiv: $*: no single routed netlist under $(PNR_BUILD)/$*"; exit 1; }
-	EQUIV_LIBS="$(EQUIV_LIBS)" EQUIV_SDC="$(or $($*_EQUIV_SDC),syn/$*.sdc)" EQUIV_THREADS=$(EQUIV_THREADS) \
-	  EQUIV_BUDGET_S=$(EQUIV_BUDGET_S) EQUIV_HINTS="$($*_EQUIV_HINTS)" \
-	  $(EQUIV) $* $(call routed_netlist,$*) $(BUILD)/equiv/$*/files.f $(BUILD)/equiv/$*/run \
-	  $($*_EQUIV_PARAMS) 2>&1 | tee $(BUILD)/equiv/$*/equiv.log; exit $${PIPESTATUS[0]}
+	mkdir -p $(BUILD)/equiv/$*
+	SYNTH_TOP=$* SYNTH_FILES=rtl/bnt.f SYNTH_SDC=$(EQUIV_SDC_DIR)/$*.sdc SYNTH_PARAMS="$($*_EQUIV_PARAMS)" \
+	  SYNTH_LIBS="$(ASAP7_SLOW_LIBS)" SYNTH_MACRO_LIBS="$(ASAP7_MACRO_LIBS)" \
+	  SYNTH_DONT_USE="$(ASAP7_DONT_USE)" EQUIV_THREADS=$(EQUIV_THREADS) \
+	  EQUIV_BUDGET_S=$(EQUIV_BUDGET_S) \
+	  $(EQUIV) $(call routed_netlist,$*) $(BUILD)/equiv/$* 2>&1 | tee $(BUILD)/equiv/$*.log; \
+	  exit $${PIPESTATUS[0]}
 
 # gate-level runs of the reduced top level from unknown values, on the routed netlist, or on
 # the synthesized one with gls-synth
