@@ -512,11 +512,12 @@ budget counts as a failure.
    * - ``bnt_top``
      - the reduced top level
 
-The reference of the reduced top level holds unknown values, because the
-address generator selects a lane's twiddle with an index that can pass the
-end of its one-entry array when ``LANES`` is 1 (``bnt_agen.sv``, the lane
-operand select). Its proof therefore lets the netlist take any value where
-the RTL gives x.
+The references of the reduced top level and of the write DMA hold unknown
+values, so their proofs let the netlist take any value where the RTL gives
+x. In both, a ``unique case`` without a default arm gives x when no item
+matches. In the reduced top level the address generator also selects a
+lane's twiddle with an index that can pass the end of its one-entry array
+when ``LANES`` is 1 (``bnt_agen.sv``, the lane operand select).
 
 ``make gls`` runs the cases of ``dv/tests/cases/gls`` on the routed
 netlist of the reduced top level, and ``make gls-synth`` on its synthesized
