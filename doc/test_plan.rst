@@ -512,12 +512,13 @@ budget counts as a failure.
    * - ``bnt_top``
      - the reduced top level
 
-The references of the reduced top level and of the write DMA hold unknown
-values, so their proofs let the netlist take any value where the RTL gives
-x. In both, a ``unique case`` without a default arm gives x when no item
-matches. In the reduced top level the address generator also selects a
-lane's twiddle with an index that can pass the end of its one-entry array
-when ``LANES`` is 1 (``bnt_agen.sv``, the lane operand select).
+The references of the reduced top level and of the write DMA hold x
+constants, so their proofs let the netlist take any value where the RTL
+gives x. In the reduced top level the address generator selects a lane's
+twiddle with an index that can pass the end of its one-entry array when
+``LANES`` is 1 (``bnt_agen.sv``, the lane operand select). In the write
+DMA the reference holds x as the unused arm of the store registers' data
+select, and whether that is the only source was not traced.
 
 ``make gls`` runs the cases of ``dv/tests/cases/gls`` on the routed
 netlist of the reduced top level, and ``make gls-synth`` on its synthesized
