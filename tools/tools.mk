@@ -38,3 +38,12 @@ SYNTH = $(SYNTH_TOOL) tools/synth.tcl
 
 # a compile error in a simulation log, which makes a mutant no kill
 SIM_COMPILE_ERROR = ^\S+\.s?vh?:[0-9]+: error: 
+
+# equivalence of a netlist with its rtl
+# $(EQUIV) netlist folder, with the block's SYNTH_* and EQUIV_* settings in the environment
+EQUIV = tools/equiv.sh
+
+# gate-level runs of $(GLS_NETLIST) from unknown values, cell models without timing
+GLS_SIM_RUN = $(SIM_TOOL) sim -nospecify +define+BNT_NETLIST $(GLS_NETLIST) $(ASAP7_CELL_MODELS) \
+  -F dv/macros/macros.f -f dv/tb/tb.f --top tb_top --seed {seed} --cache {build} {params} \
+  +script={script} +max_cycles={max_cycles}
