@@ -43,6 +43,8 @@ module bnt_agen
   localparam int unsigned ELEMENTS = 1 << LOG_ONCHIP;
   localparam int unsigned LOG_LANES = $clog2(LANES);
   localparam int unsigned LANE_W = LOG_LANES > 0 ? LOG_LANES : 1;
+  // a one-lane build keeps a one-bit lane field, which must never index past lane 0
+  localparam logic [LANE_W-1:0] SOURCE_MASK = LANE_W'(LANES - 1);
   localparam int unsigned PASS_W = $clog2(LOG_ONCHIP + 5);
   localparam logic [ADDR_W-1:0] COSET_BASE = ADDR_W'(1) << (LOG_ONCHIP - 1);
   localparam int unsigned LANE_OPS_W = 3;
@@ -448,7 +450,7 @@ module bnt_agen
       o_lane_a[lane] = i_crd_data[2*lane];
       o_lane_b[lane] = lane_in.scale ? '0 : i_crd_data[2*lane+1];
       o_lane_w[lane] = lane_in.use_const ? req_r.scale_const[FIELD_W-1:0] :
-          i_twr_data[lane_in.twiddle_source[lane]];
+          i_twr_data[lane_in.twiddle_source[lane]&SOURCE_MASK];
       o_lane_tag[lane] = {!lane_in.scale, lane_in.addr_b[lane], lane_in.addr_a[lane]};
     end
   end
@@ -545,8 +547,8 @@ module bnt_agen
       end
       // a lane that reads no twiddle takes one read at its own entry
       if (lane_on_r[0][first] && !issued_r[0].use_const &&
-          (!o_twr_valid[issued_r[0].twiddle_source[first]] ||
-           o_twr_addr[issued_r[0].twiddle_source[first]] != o_twr_addr[first])) begin
+          (!o_twr_valid[issued_r[0].twiddle_source[first]&SOURCE_MASK] ||
+           o_twr_addr[issued_r[0].twiddle_source[first]&SOURCE_MASK] != o_twr_addr[first])) begin
         twiddle_shared = 1'b0;
       end
     end
