@@ -203,7 +203,8 @@ def estimates(cases, out, default_cycles):
             last[row["case"]] = float(row.get("cpu_seconds") or 0)
     expected = {}
     for case in cases:
-        values = dict(param[2:].split("=", 1) for param in case.params)
+        values = dict(param[2:].split("=", 1) for param in case.params
+                      if param.startswith("-G") and "=" in param)
         weight = int(values.get("LANES", "1")) * int(values.get("FIELD_W", "32"))
         expected[case.name] = (last.get(case.name, 0.0),
                                (case.max_cycles or default_cycles) * weight)
