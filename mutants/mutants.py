@@ -8,8 +8,9 @@
   mutants.py seek [ID ...]       find the narrowest test that kills each row without one
   mutants.py run [--ids ID ...]  apply each row to a copy of the tree and run its test
 
-A row's test is a make target of a unit bench (test-mul-16) or one top-level case
-(case:NAME).
+A row's test is a make target of a unit bench (test-mul-16), one top-level case (case:NAME)
+or an equivalence proof of the copy against the unchanged tree (proof:NAME, set up by
+mutants/proofs/NAME.ys). Rows placed by hand are kept in directed.csv, apart from the draws.
 """
 
 import argparse
@@ -32,10 +33,13 @@ ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "mutants" / "table.csv"
 HEADING = ("# Deliberate test bugs. Each row is one fault planted in a copy of the "
            "tree by mutants.py run, never in the product.\n")
+DIRECTED = ROOT / "mutants" / "directed.csv"
+PROOFS = ROOT / "mutants" / "proofs"
 WAIVERS = ROOT / "mutants" / "waivers.csv"
 MAX_WAIVERS = 2
 FIELDS = ["id", "unit", "file", "line", "operator", "old", "new", "test"]
 LINES_PER_ROW = 100
+PROOF_SECONDS = 600
 
 MUL_FILES = ["rtl/bnt_pkg.sv", "-F", "rtl/mont_mul.f"]
 LANE_FILES = MUL_FILES + ["-F", "rtl/datapath.f"]
@@ -222,11 +226,21 @@ def candidates(unit, only_files=None):
 
 # the table
 
-def read_table():
-    if not TABLE.exists():
+def read_table(path=TABLE):
+    if not path.exists():
         return []
-    lines = [line for line in TABLE.read_text().splitlines(True) if not line.startswith("#")]
+    lines = [line for line in path.read_text().splitlines(True) if not line.startswith("#")]
     return list(csv.DictReader(lines))
+
+
+def write_directed(rows):
+    text = DIRECTED.read_text()
+    heading = "".join(line for line in text.splitlines(True) if line.startswith("#"))
+    with open(DIRECTED, "w", newline="") as handle:
+        handle.write(heading)
+        writer = csv.DictWriter(handle, fieldnames=FIELDS + ["reason"], lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
 
 
 def write_table(rows):
@@ -320,7 +334,12 @@ def draw_due(args):
 
 
 def follow(args):
-    rows = read_table()
+    write_table(follow_rows(read_table(), args))
+    if DIRECTED.exists():
+        write_directed(follow_rows(read_table(DIRECTED), args))
+
+
+def follow_rows(rows, args):
     kept = []
     for row in rows:
         old_number = int(row["line"])
@@ -347,7 +366,7 @@ def follow(args):
                   f"{found[0]}:{found[1]}")
             row["file"], row["line"] = found[0], str(found[1])
         kept.append(row)
-    write_table(kept)
+    return kept
 
 
 # running
@@ -448,7 +467,8 @@ class Runner:
         """Run the given tests on the unchanged tree; return the ones that do not pass. With
         reuse, cases that passed in an earlier run into the same folder are not run again."""
         names = sorted({test[5:] for test in tests if test.startswith("case:")})
-        benches = sorted({test for test in tests if test and not test.startswith("case:")})
+        benches = sorted({test for test in tests
+                          if test and not test.startswith(("case:", "proof:"))})
         broken = []
         table = self.golden / "top" / "results.csv"
         earlier = []
@@ -489,13 +509,56 @@ class Runner:
         return broken
 
     def seconds(self, test):
+        # proofs have no earlier run and can take minutes, so they start among the first
+        if test.startswith("proof:"):
+            return PROOF_SECONDS
         if test.startswith("case:"):
             return self.case_seconds.get(test[5:], 0.0)
         return self.bench_seconds.get(test, 0.0)
 
+    def prove(self, tree, name, out):
+        """Check the tree's design against the unchanged one from reset with dprove of ABC.
+        The proof file holds the read command with {design} for the tree's folder."""
+        spec = (PROOFS / f"{name}.ys").read_text()
+        top = re.search(r"--top\s+(\S+)", spec).group(1)
+        script = []
+        for side, design in (("gold", ROOT), ("gate", tree)):
+            script += [spec.replace("{design}", str(design)).strip(), f"hierarchy -top {top}",
+                       "proc", "flatten", "memory -nomap", "memory_map", "opt_clean",
+                       f"rename {top} {side}", f"design -stash {side}"]
+
+        # every register starts at zero in both designs, and undriven wires are zero
+        script += ["design -copy-from gold -as gold gold", "design -copy-from gate -as gate gate",
+                   "miter -equiv -flatten gold gate miter", "hierarchy -top miter", "techmap",
+                   "opt -fast", "setundef -undriven -zero", "setundef -init -zero", "dffunmap",
+                   "aigmap", "write_aiger -zinit miter.aig"]
+        (out / "miter.ys").write_text("\n".join(script) + "\n")
+        start = time.monotonic()
+        try:
+            with open(out / "proof.log", "w") as handle:
+                built = subprocess.run(["yosys", "-q", "-l", "yosys.log", "miter.ys"], cwd=out,
+                                       stdout=handle, stderr=subprocess.STDOUT,
+                                       timeout=self.args.timeout)
+                if built.returncode != 0:
+                    return "does not build"
+                left = self.args.timeout - (time.monotonic() - start)
+                subprocess.run(["yosys-abc", "-c", "read_aiger miter.aig; print_stats; dprove -v"],
+                               cwd=out, stdout=handle, stderr=subprocess.STDOUT, timeout=left)
+        except subprocess.TimeoutExpired:
+            return "time-out"
+        text = (out / "proof.log").read_text(errors="replace")
+        if "Networks are equivalent" in text:
+            return "proved equivalent"
+        if "NOT EQUIVALENT" in text:
+            return "not equivalent"
+        return "undecided"
+
     def test(self, tree, test, out):
-        """Run one test in a mutant tree: killed, survived, does not build, time-out."""
+        """Run one test in a mutant tree: killed, survived, proved equivalent, not equivalent,
+        undecided, does not build, time-out."""
         out.mkdir(parents=True, exist_ok=True)
+        if test.startswith("proof:"):
+            return self.prove(tree, test[6:], out)
         if test.startswith("case:"):
             outcome, _ = self.cases(tree, [test[5:]], out, False)[test[5:]]
         else:
@@ -512,14 +575,14 @@ def run_one(row, runner, broken):
     if problem:
         return problem
     outcome = runner.test(tree, row["test"], tree / "run")
-    if outcome in ("killed", "survived") and not runner.args.keep:
+    if outcome in ("killed", "survived", "proved equivalent") and not runner.args.keep:
         shutil.rmtree(tree, ignore_errors=True)
     return outcome
 
 
 def run(args):
     started = time.monotonic()
-    rows = read_table()
+    rows = read_table() + read_table(DIRECTED)
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids]
     if not rows:
@@ -555,7 +618,8 @@ def run(args):
     if len(waivers) > MAX_WAIVERS:
         print(f"mutants: {len(waivers)} waivers, at most {MAX_WAIVERS} are allowed")
         return 1
-    return 0 if counts.get("killed", 0) + len(waived) == len(rows) else 1
+    passed = counts.get("killed", 0) + counts.get("proved equivalent", 0) + len(waived)
+    return 0 if passed == len(rows) else 1
 
 
 def seek(args):
