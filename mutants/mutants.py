@@ -53,6 +53,8 @@ AGEN_BENCHES = [f"test-agen-{build}" for build in ("1-16-6", "4-16-6", "2-32-6",
     "test-agen-perf"]
 REVERSAL_BENCHES = [f"test-reversal-{log}" for log in (4, 5, 6, 7, 8)] + ["test-reversal-rate"]
 DMA_BENCHES = ["test-dma-16", "test-dma-256"] + REVERSAL_BENCHES
+# the RAM wrapper's macro branch is built only here
+MACRO_BENCHES = [f"test-agen-macros-{build}" for build in ("4-256-8", "2-32-11")]
 
 
 class Unit:
@@ -74,8 +76,8 @@ UNITS = {
     "csr": Unit("control", ["rtl/csr/*.sv"], [], ("bnt_top", TOP_FILES)),
     "dma": Unit("control", ["rtl/dma/*.sv"], DMA_BENCHES, ("bnt_top", TOP_FILES)),
     "agen": Unit("control", ["rtl/agen/*.sv"], AGEN_BENCHES, ("bnt_top", TOP_FILES)),
-    "common": Unit("control", ["rtl/common/*.sv"], REVERSAL_BENCHES + AGEN_BENCHES,
-                   ("bnt_top", TOP_FILES)),
+    "common": Unit("control", ["rtl/common/*.sv"],
+                   REVERSAL_BENCHES + AGEN_BENCHES + MACRO_BENCHES, ("bnt_top", TOP_FILES)),
     "top": Unit("control", ["rtl/bnt_top.sv"], [], ("bnt_top", TOP_FILES)),
     "mul": Unit("datapath", ["rtl/mul/*.sv"], MUL_BENCHES, ("bnt_mont_mul", MUL_FILES)),
     "lane": Unit("datapath", ["rtl/lane/*.sv"], LANE_BENCHES, ("bnt_lane", LANE_FILES)),
