@@ -595,20 +595,79 @@ The tests are measured by deliberate test bugs: one-line faults planted in
 copies of the RTL, never in the product. Each row of
 ``mutants/table.csv`` gives the unit, file and line, the fault operator,
 the old and the new text of the line, and the one test that must kill the
-fault. That test is either a unit bench of one build (``test-mul-16``,
-``test-agen-1-16-6``) or one top-level case (``case:NAME``), so that a row
-runs a few seconds of simulation rather than a whole target.
+fault. That test is a unit bench of one build (``test-mul-16``,
+``test-agen-1-16-6``), one top-level case (``case:NAME``) or an
+equivalence proof (``proof:NAME``), so that a row runs a few seconds of
+simulation rather than a whole target.
 
-``make mutants`` first runs every test named in the table on the unchanged
-tree, and a test that fails there kills nothing. It then copies the tree
-without ``.git`` and the build folder, applies one row, checks that the
-copy elaborates, and runs the row's test. Top-level cases reuse the
-scripts that the model wrote for the unchanged run, so the model runs once
-per case. A row is killed when its test fails. A copy that does not
+``make mutants`` first runs every bench and case named in the table on the
+unchanged tree, and a test that fails there kills nothing. It then copies
+the tree without ``.git`` and the build folder, applies one row, checks
+that the copy elaborates, and runs the row's test. Top-level cases reuse
+the scripts that the model wrote for the unchanged run, so the model runs
+once per case. A row is killed when its test fails. A copy that does not
 elaborate, a compile error in the simulator and a wall-clock time-out are
 not kills, while an expired testbench watchdog is. A survivor passes only
 when it is waived with its reason in ``mutants/waivers.csv``, and at most
 two waivers may stand.
+
+A row whose fault no test can reach is given a proof instead. The proof
+reads the unit of the copy and the same unit of the unchanged tree as
+synthesis sees them (``SYNTHESIS`` defined, assertions ignored), builds a
+miter of the two in Yosys and runs ABC's ``dprove`` on it. Every register
+of both designs starts at zero, and a wrapper in ``mutants/proofs`` forces
+a reset in the first cycle where the proof depends on the reset state. The
+row counts as proved equivalent only when ``dprove`` reports the networks
+equivalent. A proof that finds them not equivalent, does not decide or
+runs out of time fails the row like a survivor. The proofs of
+``stream_issue_synth`` and ``dma_wr_tile_check`` were also run on rows 48
+and 61, which benches kill, and reported those copies as not equivalent.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Row
+     - Design compared
+     - Parameters
+   * - ``bitrev_halt``
+     - 62
+     - ``bnt_seq_bitrev`` in ``bnt_proof_bitrev``, reset in the first
+       cycle
+     - ``LOG_ONCHIP`` 4, ``FIELD_W`` 16
+   * - ``queue_ring_size``
+     - 64
+     - ``bnt_csr`` and ``bnt_cmd_queue`` connected as in ``bnt_top``
+       (``bnt_proof_queue``), reset in the first cycle
+     - ``LANES`` 1, ``LOG_ONCHIP`` 4, ``FIELD_W`` 16
+   * - ``stream_issue_synth``
+     - 49
+     - ``bnt_twiddle_stream``
+     - ``LOG_ONCHIP`` 4, ``FIELD_W`` 16
+   * - ``dma_wr_tile_check``
+     - 95
+     - ``bnt_dma_wr``
+     - ``LOG_ONCHIP`` 4, ``FIELD_W`` 16
+
+Rows 49 and 95 change only checks that synthesis does not see (the factor
+stream's ``iss_valid_r`` feeds only simulation checks, and row 95 weakens
+the ``tile_request`` assertion of the write DMA). Their proofs show that
+the synthesized logic is unchanged, not that the checks still hold.
+
+Faults placed by hand are kept apart from the draws in
+``mutants/directed.csv``, which has the columns of the table and a reason
+for each row. ``make mutants`` runs them with the drawn rows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Test
+   * - ``d1``
+     - the sequencer's wait for an earlier job's writes to the same
+       destination (``st_go`` in ``bnt_seq_resident.sv``) is removed
+     - ``case:dst_overtake_wreorder``
 
 Rows are drawn at about one for every 100 lines of logic (non-blank,
 non-comment lines) of each unit. A file belongs to the first unit whose
@@ -716,13 +775,44 @@ date by this sequence, which changes nothing when nothing is due:
 
 A row that ``follow`` reports as gone leaves the table. A row that
 ``mutants-seek`` cannot kill keeps an empty test and fails ``make
-mutants`` until a new case kills it or it is waived.
+mutants`` until a new case kills it, a proof shows it equivalent or it is
+waived.
 
-The last run of ``make mutants`` took 60 rows. It killed 56, rows 29 and
-49 survived with their waivers, and rows 62 and 64 survived without one
-(see the gaps below). Rows 3 and 33 change the width of a port in the
-multiplier and leave every product unchanged, and only the width check of
-``lint-narrow`` fails on them. Row 71 did not elaborate and left the table.
+A seek over every case first runs all of them on the unchanged tree, the
+longest first (one such attempt had finished 8 of 126 cases after 8
+minutes at four jobs), so a new draw is first sought against the unit
+benches and a short list of cases, which ``mutants.py seek`` takes as
+``--cases`` beside the arguments of ``make mutants-seek``. Rows 79 to 102
+were sought so against 22 cases that each ran under 30 s on the unchanged
+tree: ``reg_map_w16_o4_l1``, ``registers``, ``interrupt``,
+``bad_root_w16``, ``non_canonical_w16``, ``sweep_w16_o6_l1``,
+``axi_write_error``, ``axi_read_error``, ``bad_desc``, ``non_canonical``,
+``fs_o4_w16_l1``, ``fs_o6_w16_l4``, ``fs_coset_o6_w16_l4``,
+``fs_l0_o6_w16_l2``, ``pw_chunks_w32_o6_l4``, ``coset_mix_w16_l1``,
+``two_err_reads``, ``two_err_read_write``, ``fse_two_err_col_reads``,
+``dst_overtake_wreorder``, ``fs_bad_root`` and ``mixed_stream``. Every row
+but 83, 95 and 98 was killed there. Row 98 inverts the row split of the
+RAM wrapper's macro branch, which only the macro benches build, and
+``test-agen-macros-4-256-8`` kills it. Row 83 survived 12 more cases of
+the resident path (``random_w16_o6_l2``, ``random_w64_o5_l4``,
+``ring_wrap``, ``small_rings``, ``pointwise_chain``,
+``append_while_busy``, ``same_dst_order``, ``overlap_in_job``,
+``sweep_w64_o4_l4``, ``reset_traffic``, ``abort`` and
+``disable_in_flight``) and is waived with its reason. Row 95 lies in an
+assertion and has a proof.
+
+The last run of ``make mutants MUTANT_JOBS=4`` took the 84 rows of the
+table and the directed row. It killed 79 of them and the directed row,
+proved rows 49 and 95 equivalent, and passed row 29 on its waiver. Row 62
+was not decided, row 64 was found not equivalent (see the gaps below), and
+row 83 had no test in that run, so the target failed. Row 83 has since
+been given ``case:mixed_stream``, which it survives, and its waiver. The
+run took 886 s and 1,686 s of CPU. Rows 3 and 33 change the width of a
+port in the multiplier and leave every product unchanged, and only the
+width check of ``lint-narrow`` fails on them. Rows 71 and 98 did not
+compile and left the table. Row 98 inverted the row split of the RAM
+wrapper's macro branch, which fails to compile in the macro builds, the
+only ones that build that branch.
 
 Gaps
 ----
@@ -747,8 +837,9 @@ Gaps
   that the model can give rules to, and only the first holds the earlier
   job's responses back. In ``make test-top`` its later jobs offered their
   first writes 7 cycles after the last response to the earlier job's range,
-  which was held back by 2,500 and 3,000 cycles. The case has not been run
-  against a copy of the design without the sequencer's check.
+  which was held back by 2,500 and 3,000 cycles. A copy of the design
+  without the sequencer's check (directed row ``d1``) fails the case with
+  two failed checks.
 - The two-error cases place their rules by the order of batches seen at the
   ports (rows of 32 elements, column batches of 16 columns, row batches of
   four rows at ``LOG_ONCHIP`` 6 and 2^8 points), which the specification
@@ -761,14 +852,29 @@ Gaps
 - No case has a descriptor fetch with different responses on its two
   beats.
 - The block never stalls read data, so ``o_axi_rready`` low is not tested.
-- Two deliberate test bugs survive every case tried without a waiver,
-  because at most two waivers may stand and rows 29 and 49 hold them. Row
-  62 lets the bit-reversal scan take a step after the pass has halted,
-  but no request leaves while it is halted and the scan restarts with the
-  next pass. Row 64 blocks descriptor fetches at a ring size of 1 instead
-  of 0, and at either size the fetch index and ``RING_HEAD`` are always 0,
-  so no fetch starts. Both were judged equivalent by reading the RTL, and
-  no equivalence proof was run.
+- Two deliberate test bugs have neither a kill, a proof nor a waiver, and
+  they fail ``make mutants``. Row 62 lets the bit-reversal scan take a step
+  after the pass has halted. By reading the RTL no request leaves while it
+  is halted, the halt holds until the pass ends and the scan restarts with
+  the next pass, but its proof (``bitrev_halt``) is not decided. Row 64
+  blocks descriptor fetches at a ring size of 1 instead of 0. By reading,
+  the fetch index and ``RING_HEAD`` are always 0 at either size, so no
+  fetch starts, but its proof (``queue_ring_size``) found the two
+  designs different in frame 19. The trace was not read. The wrapper
+  leaves the sequencer's results and the status write responses free, so
+  it can complete a job that was never fetched and move ``RING_TAIL``,
+  which the block never does, and that may be the cause. No case was
+  written for it. ABC's
+  ``pdr`` on the reduced miter of row 62 was also run by hand for about 8
+  minutes and for 3 minutes after ``&scorr``, and decided nothing.
+- Row 83 is waived by reading the RTL alone. No proof of the sequencer
+  with the address generator was attempted.
+- The equivalence proofs start both designs from all-zero registers rather
+  than from any equal state, and run only at the parameters in their
+  table. Rows 49 and 95 are proved on the synthesized view only.
+- The draw takes continuation lines of a multi-line assertion as logic
+  (row 95 lies in ``tile_request`` of the write DMA), so such a row can
+  only be proved equivalent, never killed.
 - The unit testbenches are not part of the coverage figures, and the
   coverage list leaves out the cases of the builds with
   ``LOG_ONCHIP=12``, the 2^12-point performance cases and the field-corner
