@@ -791,9 +791,10 @@ tree: ``reg_map_w16_o4_l1``, ``registers``, ``interrupt``,
 ``fs_l0_o6_w16_l2``, ``pw_chunks_w32_o6_l4``, ``coset_mix_w16_l1``,
 ``two_err_reads``, ``two_err_read_write``, ``fse_two_err_col_reads``,
 ``dst_overtake_wreorder``, ``fs_bad_root`` and ``mixed_stream``. Every row
-but 83, 95 and 98 was killed there. Row 98 inverts the row split of the
-RAM wrapper's macro branch, which only the macro benches build, and
-``test-agen-macros-4-256-8`` kills it. Row 83 survived 12 more cases of
+but 83, 95 and 98 was killed there. Row 98 did not compile in the macro
+benches, which alone build its line, and left the table. Its replacement,
+row 103, is killed by ``test-reversal-4``, the first bench that a seek
+would try. Row 83 survived 12 more cases of
 the resident path (``random_w16_o6_l2``, ``random_w64_o5_l4``,
 ``ring_wrap``, ``small_rings``, ``pointwise_chain``,
 ``append_while_busy``, ``same_dst_order``, ``overlap_in_job``,
