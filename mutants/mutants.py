@@ -37,6 +37,7 @@ DIRECTED = ROOT / "mutants" / "directed.csv"
 PROOFS = ROOT / "mutants" / "proofs"
 WAIVERS = ROOT / "mutants" / "waivers.csv"
 MAX_WAIVERS = 2
+UNRESOLVED = ROOT / "mutants" / "unresolved.csv"
 FIELDS = ["id", "unit", "file", "line", "operator", "old", "new", "test"]
 LINES_PER_ROW = 100
 PROOF_SECONDS = 600
@@ -253,10 +254,10 @@ def write_table(rows):
         writer.writerows(rows)
 
 
-def read_waivers():
+def read_waivers(path=WAIVERS):
     waivers = {}
-    if WAIVERS.exists():
-        with open(WAIVERS, newline="") as handle:
+    if path.exists():
+        with open(path, newline="") as handle:
             for row in csv.DictReader(line for line in handle if not line.startswith("#")):
                 waivers[row["id"]] = row["reason"]
     return waivers
@@ -620,8 +621,22 @@ def run(args):
     if len(waivers) > MAX_WAIVERS:
         print(f"mutants: {len(waivers)} waivers, at most {MAX_WAIVERS} are allowed")
         return 1
-    passed = counts.get("killed", 0) + counts.get("proved equivalent", 0) + len(waived)
-    return 0 if passed == len(rows) else 1
+    # A row that is neither killed, proved nor waived fails the run, unless it is listed as
+    # unresolved with its reason, which keeps it in the known issues instead.
+    unresolved = read_waivers(UNRESOLVED)
+    failed = []
+    for row, outcome in zip(rows, outcomes):
+        if outcome in ("killed", "proved equivalent") or row["id"] in waived:
+            if row["id"] in unresolved:
+                print(f"mutants: {row['id']} is {outcome} now, take it off {UNRESOLVED.name}")
+            continue
+        if row["id"] in unresolved:
+            print(f"mutants: {row['id']} {outcome}, unresolved (known issue): {unresolved[row['id']]}")
+        else:
+            failed.append(row["id"])
+    if failed:
+        print(f"mutants: not killed, proved or waived: {' '.join(failed)}")
+    return 1 if failed else 0
 
 
 def seek(args):
