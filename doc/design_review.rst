@@ -5,7 +5,10 @@ The plan was reviewed three times by readers who had only the
 requirements and the plan, the third time for the four-step path. Each finding below is a concrete case that broke the plan, with
 the fix that the design carries and the test or run that covers it. Test
 names are cases in ``dv/tests/cases`` run by ``make test``, unless a make
-target is named. A finding marked open is also in the known issues of the
+target is named. The seven longest four-step cases of the full build
+(``fs_full_2p13``, ``fs_full_2p16``, ``fs_coset_full_2p13``,
+``fs_l0_full_2p13``, ``fs_sweep_o8_w256_l4``, ``fs_sweep_o12_w256_l4`` and
+``pw_s3_w256_o12_l4``) run under ``make test-release`` instead. A finding marked open is also in the known issues of the
 README.
 
 First review
@@ -293,8 +296,9 @@ The faults it showed are below.
 After the reviews
 -----------------
 
-The fault below was found in the RTL after the three reviews. It stood in
-the known issues until the fix below.
+The faults below were found in the RTL after the three reviews, the first
+by cases with two failing bursts and the second by synthesis and the
+equivalence check of the reduced top level.
 
 .. list-table::
    :header-rows: 1
@@ -316,6 +320,22 @@ the known issues until the fix below.
        per-slot bit in the sequencer that both DMAs consult two cycles
        after the response is taken at the port. The chosen transfer's done
        carries a mark, and every controller keeps the marked error.
-     - ``fse_two_err_*`` and ``two_err_*``; ``make test-dma`` (mark on
-       every failing transfer); assertions ``error_before_done`` and
-       ``a_one_first``
+     - ``fse_two_err_col_reads``, ``fse_two_err_col_read_write``,
+       ``fse_two_err_row_reads``, ``fse_two_err_row_read_write``,
+       ``two_err_reads``, ``two_err_pointwise``, ``two_err_read_write``;
+       ``make test-reversal`` (a failing read and a failing write);
+       ``make test-dma`` (mark on every failing transfer); assertions
+       ``error_before_done`` and ``a_one_first``
+   * - A2
+     - In a one-lane build the address generator selects a lane's twiddle
+       with a one-bit source field, and synthesis found that the field
+       could index past the only twiddle port. No job sets that bit, but
+       the RTL simulated an unknown value there and the netlist was free to
+       take any, so the equivalence check of the reduced top level had to
+       take the unknown value as don't care.
+     - latent, minor
+     - The source field is masked to the lanes that exist.
+     - every one-lane case (``sweep_w16_o6_l1``,
+       ``macros_resident_w64_o10_l1``) and ``make gls-synth``; the
+       equivalence of a routed reduced top level with the fix has not been
+       run, because that layout did not finish (see the README)
