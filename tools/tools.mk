@@ -22,6 +22,14 @@ TOP_VLT_BUILD = $(VERILATOR) --binary --timing --assert -Wno-fatal -O2 \
 TOP_VLT_RUN = {build}/Vtb_top +verilator+seed+{seed} +verilator+rand+reset+2 \
   +script={script} +max_cycles={max_cycles}
 
+# long runs: a threaded build, one per thread count, since the thread count is fixed at build time
+VLT_THREADS ?= 4
+VLT_BUILD_JOBS ?= 2
+TOP_VLT_LONG_BUILD = $(VERILATOR) --binary --timing --assert -Wno-fatal -O3 --threads $(VLT_THREADS) \
+  --x-assign unique --x-initial unique -F rtl/bnt.f -f dv/tb/tb.f \
+  --top-module tb_top {params} -Mdir {build} -o Vtb_top -j $(VLT_BUILD_JOBS)
+TOP_VLT_LONG_RUN = $(TOP_VLT_RUN)
+
 # lint
 LINT_VERILATOR = $(VERILATOR) --lint-only -Wall --top-module bnt_top
 LINT_SLANG = $(SLANG) --top bnt_top -Wextra -Werror
