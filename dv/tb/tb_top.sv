@@ -219,6 +219,21 @@ module tb_top #(
     end
   end
 
+  // progress of long runs
+  longint unsigned progress_cycles = 0;
+  longint unsigned progress_left = 0;
+  always @(posedge clk) begin
+    if (progress_cycles != 0) begin
+      if (progress_left <= 1) begin
+        $display("progress cycle %0d", cycle);
+        $fflush();
+        progress_left <= progress_cycles;
+      end else begin
+        progress_left <= progress_left - 1;
+      end
+    end
+  end
+
   // script commands, each called just after a rising edge and returning just after one
   task automatic apb_write(logic [APB_ADDR_W-1:0] offset, logic [APB_DATA_W-1:0] data);
     logic slverr;
@@ -788,6 +803,7 @@ module tb_top #(
 
     if ($value$plusargs("max_cycles=%d", max_cycles) && max_cycles == 0)
       max_cycles = DEFAULT_MAX_CYCLES;
+    void'($value$plusargs("progress=%d", progress_cycles));
     if (!$value$plusargs("script=%s", path)) begin
       $display("tb: no +script=<path> given");
       report();
