@@ -231,13 +231,23 @@ synth-lane:
 mutants:
 	$(PYTHON) mutants/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS)
 
-# long runs, not part of check
+# long runs, not part of check, in the simulator or, with LONG_SIM=verilator, on a threaded
+# Verilator build of the same testbench
 LONG_TIMEOUT ?= 259200
-LONG_RUN = $(PYTHON) dv/run_top.py --cases dv/tests/cases/long --out $(BUILD)/long --jobs 1 --seed $(SEED) \
+LONG_SIM ?= sim
+LONG_OUT ?= $(BUILD)/long
+LONG_PROGRESS ?= 1000000
+LONG_JOBS ?= 1
+LONG_BUILD_sim = $(TOP_SIM_BUILD)
+LONG_RUN_sim = $(TOP_SIM_RUN)
+LONG_BUILD_verilator = $(TOP_VLT_LONG_BUILD)
+LONG_RUN_verilator = $(TOP_VLT_LONG_RUN)
+LONG_RUN = $(PYTHON) dv/run_top.py --cases dv/tests/cases/long --out $(LONG_OUT) --jobs $(LONG_JOBS) --seed $(SEED) \
   --timeout $(LONG_TIMEOUT) --gen "$(PYTHON) dv/model/long_case.py {case} {out}" \
-  --build "$(TOP_SIM_BUILD)" --run "$(TOP_SIM_RUN)"
+  --build "$(LONG_BUILD_$(LONG_SIM))" --run "$(LONG_RUN_$(LONG_SIM)) +progress=$(LONG_PROGRESS)"
 
-.PHONY: test-long-2p24 test-long-2p24-w64 test-long-2p20-w256 test-long-2p21-coset test-long-2p20-coset-perf
+.PHONY: test-long-2p24 test-long-2p24-w64 test-long-2p20-w256 test-long-2p21-coset test-long-2p20-coset-perf \
+  test-long-2p24-coset-l0-w64 test-long-2p16-coset-l0-w64 test-long-3pass
 
 test-long-2p24:
 	$(LONG_RUN) --max-cycles 1000000000 --only long_2p24
@@ -253,6 +263,19 @@ test-long-2p21-coset:
 
 test-long-2p20-coset-perf:
 	$(LONG_RUN) --max-cycles 50000000 --only long_2p20_coset_perf_w32
+
+test-long-2p24-coset-l0-w64:
+	$(LONG_RUN) --max-cycles 1000000000 --only long_2p24_coset_l0_w64
+
+# the same kind of job at 2^16 points and LOG_ONCHIP 8, which ends in minutes
+test-long-2p16-coset-l0-w64:
+	$(LONG_RUN) --max-cycles 50000000 --only long_2p16_coset_l0_w64_o8
+
+LONG_3PASS_CASES := long_2p20_o11_w32 long_2p20_l0_o11_w32 long_2p20_coset_o11_w32 long_2p22_l0_o12_w32 \
+  long_2p22_coset_o12_w32
+
+test-long-3pass:
+	$(LONG_RUN) --max-cycles 400000000 --only $(LONG_3PASS_CASES)
 
 clean:
 	rm -rf $(BUILD)
