@@ -115,7 +115,8 @@ Section names refer to the interface specification.
        runs and one above it is a bad descriptor)
      - Parameters, Transform sizes and layouts
      - ``fs_o7_w16_l4``, ``fs_o9_w64_l2``, ``fs_o10_w32_l1``,
-       ``fs_o10_w32_l4_3p``, ``fs_o11_w16_l2``, ``fs_o11_w64_l4``
+       ``fs_o10_w32_l4_3p``, ``fs_o11_w16_l2``, ``fs_o11_w64_l4``, ``make
+       test-long-3pass`` (three passes at ``LOG_ONCHIP`` 11)
    * - Four-step bad descriptors (alignment, coset generator, partial
        overlap of either source) and equal start addresses in place
      - Job outcomes
@@ -126,15 +127,19 @@ Section names refer to the interface specification.
        with galois as an independent check of the model
      - Transform sizes and layouts
      - ``fs_l0_o4_w16_l1``, ``fs_l0_o5_w32_l4``, ``fs_l0_o6_w16_l2``,
-       ``fs_l0_o7_w32_l1``, ``fs_l0_o8_w32_l4``, ``fs_l0_full_2p13``,
-       ``make test-model``
+       ``fs_l0_o7_w32_l1``, ``fs_l0_o8_w32_l4``, ``fs_l0_o10_w32_l4_3p``,
+       ``fs_l0_full_2p13``, ``make test-model``, ``make test-long-3pass``
+       (three passes at ``LOG_ONCHIP`` 11 and 12), ``make
+       test-long-2p24-coset-l0-w64``
    * - Four-step coset transforms in both layouts, forward and inverse,
        at two-pass and three-pass sizes
      - Arithmetic, Transform sizes and layouts
      - ``fs_coset_o4_w16_l2``, ``fs_coset_o5_w32_l1``,
        ``fs_coset_o6_w16_l4``, ``fs_coset_o7_w16_l2``,
-       ``fs_coset_o8_w32_l1``, ``fs_coset_full_2p13``, ``make
-       test-long-2p21-coset``
+       ``fs_coset_o8_w32_l1``, ``fs_coset_o10_w32_l4_3p``,
+       ``fs_coset_full_2p13``, ``make test-long-2p21-coset``, ``make
+       test-long-3pass`` (three passes at ``LOG_ONCHIP`` 11 and 12),
+       ``make test-long-2p24-coset-l0-w64``
    * - Round trips of layout 0 with and without coset and of coset in
        layout 1, with other roots and generators
      - Arithmetic
@@ -206,6 +211,120 @@ Section names refer to the interface specification.
 Every case sets the memory's read and write latency, its stall rate and
 reordering across IDs on its first script line, so backpressure and
 out-of-order responses are present in all of them.
+
+Long runs
+---------
+
+Jobs of more than a few million cycles run as make targets outside ``make
+check``. Each target runs a JSON case in ``dv/tests/cases/long``, which
+``dv/model/long_case.py`` turns into a script. The testbench fills the
+source from a seed, sampled outputs of the main job are compared with
+direct evaluation of the transform in Python integers, and a round trip in
+place is compared with the seeded source regenerated in the testbench.
+The descriptor and status of every job are checked as well.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Build
+     - Jobs
+   * - ``test-long-2p24``
+     - 4 lanes, ``LOG_ONCHIP`` 12, ``FIELD_W`` 256
+     - an N=2 job, a 2^24-point forward job, then the inverse job in place
+       with the round trip
+   * - ``test-long-2p24-w64``
+     - 4 lanes, ``LOG_ONCHIP`` 12, ``FIELD_W`` 64
+     - an N=2 job and a 2^24-point forward job
+   * - ``test-long-2p24-coset-l0-w64``
+     - 4 lanes, ``LOG_ONCHIP`` 12, ``FIELD_W`` 64
+     - a 2^24-point inverse coset job in layout 0, then the forward coset
+       job in place with the round trip
+   * - ``test-long-2p16-coset-l0-w64``
+     - 4 lanes, ``LOG_ONCHIP`` 8, ``FIELD_W`` 64
+     - the jobs of ``test-long-2p24-coset-l0-w64`` at 2^16 points, also
+       three passes
+   * - ``test-long-3pass``
+     - 4 lanes, ``LOG_ONCHIP`` 11, ``FIELD_W`` 32
+     - three 2^20-point cases, each with the round trip in place: a forward
+       job in layout 1 (``long_2p20_o11_w32``), an inverse job in layout 0
+       (``long_2p20_l0_o11_w32``) and an inverse coset job in layout 1
+       (``long_2p20_coset_o11_w32``)
+   * -
+     - 4 lanes, ``LOG_ONCHIP`` 12, ``FIELD_W`` 32
+     - two 2^22-point cases without a round trip: an inverse job in layout
+       0 (``long_2p22_l0_o12_w32``) and an inverse coset job in layout 1
+       (``long_2p22_coset_o12_w32``)
+   * - ``test-long-2p20-w256``
+     - 4 lanes, ``LOG_ONCHIP`` 12, ``FIELD_W`` 256
+     - the 2^20-point forward job of the utilization target
+   * - ``test-long-2p21-coset``
+     - 4 lanes, ``LOG_ONCHIP`` 12, ``FIELD_W`` 32
+     - a 2^21-point inverse coset job, then the forward coset job in place
+       with the round trip
+   * - ``test-long-2p20-coset-perf``
+     - 4 lanes, ``LOG_ONCHIP`` 12, ``FIELD_W`` 32
+     - a 2^20-point inverse coset job with the performance counters
+
+Every size above 2^(2 x ``LOG_ONCHIP`` - 3) takes three passes, so all the
+cases of ``test-long-3pass`` and ``test-long-2p24-coset-l0-w64`` are
+three-pass jobs. The three-pass layout 0 and coset jobs at ``LOG_ONCHIP``
+10 are in ``make check`` (``fs_l0_o10_w32_l4_3p`` and
+``fs_coset_o10_w32_l4_3p``, a forward job and its inverse at 2^18 points
+each, checked element by element against the model). The two cases with
+their script generation took 4 min 30 s of processor time (``make
+test-top`` with ``TOP_CASES`` set to them), about as much as
+``fs_o10_w32_l4_3p``, which has three jobs of the same size.
+
+The targets run in the simulator. With ``LONG_SIM=verilator`` they run on
+a Verilator build of the same testbench with assertions on, with
+``VLT_THREADS`` threads (4 unless given). ``LONG_OUT`` sets the output
+folder, ``LONG_JOBS`` the number of cases run at once, and the testbench
+prints a progress line every ``LONG_PROGRESS`` cycles (one million unless
+given), so a run that is stopped still tells how far it got.
+
+Long-run results
+~~~~~~~~~~~~~~~~
+
+The runs below used the RTL of commit ``d5d458b`` and ran in the
+simulator on a shared 8-core machine with a load average of 30 to 47, so
+their wall times are several times those of an idle machine. Wall time is
+that of the simulator alone, from start to exit, including its compile.
+The cycles of a long case run from the ``RING_HEAD`` write of a job to
+its status write. Those of the two ``fs_*`` cases run from before the first
+``RING_HEAD`` write to the end of the wait for both jobs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target, case
+     - Cycles
+     - Wall time
+     - Outcome
+   * - ``test-long-2p16-coset-l0-w64``
+     - 424,553 (inverse), 424,530 (forward)
+     - 3 min 16 s
+     - passed, 25 checks
+   * - ``make test``, ``fs_coset_o10_w32_l4_3p``
+     - 2,038,986 (both jobs)
+     - 7 min 49 s
+     - passed, 655,389 checks
+   * - ``make test``, ``fs_l0_o10_w32_l4_3p``
+     - 2,576,409 (both jobs)
+     - 11 min 35 s
+     - passed, 655,389 checks
+   * - ``test-long-3pass``, ``long_2p20_coset_o11_w32``
+     - 3,996,944 (inverse), 3,995,871 (forward)
+     - 21 min 59 s
+     - passed, 25 checks
+   * - ``test-long-3pass``, ``long_2p22_coset_o12_w32``
+     - 16,507,211
+     - 45 min 4 s
+     - passed, 19 checks
+   * - ``test-long-3pass``, ``long_2p22_l0_o12_w32``
+     - 20,046,432
+     - 47 min 36 s
+     - passed, 19 checks
 
 Cover points
 ------------
@@ -489,10 +608,13 @@ Gaps
 - The block never holds ``o_axi_rready`` or ``o_axi_bready`` low, so the
   R and B stall counters are compared only at zero in the top-level
   cases.
-- ``LOG_ONCHIP`` 11 has no three-pass case, because its first three-pass
-  size (2^20 points) takes about eight minutes to simulate. Layout 0,
-  coset and chunked pointwise jobs have no three-pass case at
-  ``LOG_ONCHIP`` 10 to 12.
+- Three-pass jobs at ``LOG_ONCHIP`` 11 and 12 run only in ``make
+  test-long-3pass``, outside ``make check``, because the first three-pass
+  size is 2^20 points at ``LOG_ONCHIP`` 11 and 2^22 at 12. These cases
+  check six sampled outputs of the main job and, at ``LOG_ONCHIP`` 11,
+  the round trip, not every element.
+  Chunked pointwise jobs have no three-pass case at ``LOG_ONCHIP`` 10 to
+  12.
 - The error cases aim a bus error at one pass by counting the beats that
   come before it, which assumes that every pass moves every element once.
 - No case checks that the sequencer keeps the writes of two jobs to one
