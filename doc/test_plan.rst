@@ -273,8 +273,9 @@ three-pass jobs. The three-pass layout 0 and coset jobs at ``LOG_ONCHIP``
 ``fs_coset_o10_w32_l4_3p``, a forward job and its inverse at 2^18 points
 each, checked element by element against the model). The two cases with
 their script generation took 4 min 30 s of processor time (``make
-test-top`` with ``TOP_CASES`` set to them), about as much as
-``fs_o10_w32_l4_3p``, which has three jobs of the same size.
+test-top`` with ``TOP_CASES`` set to them). Each has two jobs of 2^18
+points, one fewer than ``fs_o10_w32_l4_3p``, which was already in ``make
+check``.
 
 The targets run in the simulator. With ``LONG_SIM=verilator`` they run on
 a Verilator build of the same testbench with assertions on, with
