@@ -314,6 +314,14 @@ its status write. Those of the two ``fs_*`` cases run from before the first
      - 2,576,409 (both jobs)
      - 11 min 35 s
      - passed, 655,389 checks
+   * - ``test-long-3pass``, ``long_2p20_o11_w32``
+     - 3,805,481 (forward), 3,808,096 (inverse)
+     - 7 min 2 s
+     - passed, 25 checks
+   * - ``test-long-3pass``, ``long_2p20_l0_o11_w32``
+     - 4,957,674 (inverse), 4,960,977 (forward)
+     - 11 min 47 s
+     - passed, 25 checks
    * - ``test-long-3pass``, ``long_2p20_coset_o11_w32``
      - 3,996,944 (inverse), 3,995,871 (forward)
      - 21 min 59 s
