@@ -294,6 +294,9 @@ that of the simulator alone, from start to exit, including its compile.
 The cycles of a long case run from the ``RING_HEAD`` write of a job to
 its status write. Those of the two ``fs_*`` cases run from before the first
 ``RING_HEAD`` write to the end of the wait for both jobs.
+The five cases of ``test-long-3pass`` ran in three calls of the target,
+each with ``LONG_3PASS_CASES`` set to part of the list, so no single call
+ran all five.
 
 .. list-table::
    :header-rows: 1
@@ -334,6 +337,62 @@ its status write. Those of the two ``fs_*`` cases run from before the first
      - 20,046,432
      - 47 min 36 s
      - passed, 19 checks
+
+Simulator speed
+~~~~~~~~~~~~~~~
+
+The long targets run in the simulator unless ``LONG_SIM`` is given,
+because it was the faster of the two on the same case. Both ran
+``test-long-2p16-coset-l0-w64`` (4 lanes, ``LOG_ONCHIP`` 8, ``FIELD_W`` 64)
+and saw the same 849,110 cycles, job cycles and 25 passing checks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Simulator
+     - Threads
+     - Wall time
+     - Processor time
+     - Cycles per second of wall time
+   * - the simulator
+     - its default
+     - 69 s, with script generation and a warm compile cache
+     - 52 s
+     - about 12,300
+   * - Verilator
+     - 1
+     - 266 s
+     - 152 s
+     - 3,186
+   * - Verilator
+     - 2
+     - 221 s
+     - 296 s
+     - 3,849
+   * - Verilator
+     - 4
+     - 189 s
+     - 486 s
+     - 4,495
+
+The Verilator builds of this configuration took 6 to 8 minutes with 2 and
+4 threads, and 52 minutes with one thread while the machine was at its
+busiest. The Verilator build of the full 256-bit configuration was stopped
+by the kernel for lack of memory after 37 minutes, at 2.4 GB, so Verilator
+has no figure at ``FIELD_W`` 256.
+
+In the long runs the simulator reached between 1,200 and 5,200 cycles per
+second at ``FIELD_W`` 256 (``long_2p24``), between 4,700 and 13,700 at 64
+bits (``long_2p24_coset_l0_w64``) and between 5,500 and 20,700 at 32 bits,
+the lower figures at the higher load. The same ratio of 256 to 64 bits,
+about 3.5, applied to the 17,700 cycles per second of the earlier
+``test-long-2p24-w64`` run on a quieter machine gives about 5,000 cycles
+per second at 256 bits. At that rate ``test-long-2p24``, about 128 million
+cycles, takes about 7 hours, and ``test-long-2p24-coset-l0-w64``, about
+180 million cycles at 17,700 cycles per second, about 3 hours. Both cycle
+counts are estimates from the 2^24-point forward job (63,839,265 cycles),
+the bit-reversal pass (5,032 cycles per 2^12 elements) and the coset
+overhead of the 2^20-point job (9%).
 
 Cover points
 ------------
