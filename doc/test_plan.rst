@@ -381,18 +381,19 @@ busiest. The Verilator build of the full 256-bit configuration was stopped
 by the kernel for lack of memory after 37 minutes, at 2.4 GB, so Verilator
 has no figure at ``FIELD_W`` 256.
 
-In the long runs the simulator reached between 1,200 and 5,200 cycles per
-second at ``FIELD_W`` 256 (``long_2p24``), between 4,700 and 13,700 at 64
-bits (``long_2p24_coset_l0_w64``) and between 5,500 and 20,700 at 32 bits,
-the lower figures at the higher load. The same ratio of 256 to 64 bits,
-about 3.5, applied to the 17,700 cycles per second of the earlier
-``test-long-2p24-w64`` run on a quieter machine gives about 5,000 cycles
-per second at 256 bits. At that rate ``test-long-2p24``, about 128 million
-cycles, takes about 7 hours, and ``test-long-2p24-coset-l0-w64``, about
-180 million cycles at 17,700 cycles per second, about 3 hours. Both cycle
-counts are estimates from the 2^24-point forward job (63,839,265 cycles),
-the bit-reversal pass (5,032 cycles per 2^12 elements) and the coset
-overhead of the 2^20-point job (9%).
+In the long runs the simulator reached between 1,100 and 6,200 cycles per
+second at ``FIELD_W`` 256 (``long_2p24``), between 3,500 and 16,700 at 64
+bits (``long_2p24_coset_l0_w64``) and between 4,800 and 22,200 at 32 bits,
+each rate taken over three million cycles, the lower ones at the higher
+load. Over the same hours the 64-bit run was 2.4 to 4.2 times as fast as
+the 256-bit run. That ratio, applied to the 17,700 cycles per second of
+the earlier ``test-long-2p24-w64`` run on a quieter machine, gives 4,200
+to 7,400 cycles per second at 256 bits, so ``test-long-2p24``, about 128
+million cycles, takes 5 to 8.5 hours there. ``test-long-2p24-coset-l0-w64``,
+about 180 million cycles, takes about 3 hours at 17,700 cycles per second.
+Both cycle counts are estimates from the 2^24-point forward job
+(63,839,265 cycles), the bit-reversal pass (5,032 cycles per 2^12
+elements) and the coset overhead of the 2^20-point job (9%).
 
 Cover points
 ------------
