@@ -288,7 +288,7 @@ Long-run results
 ~~~~~~~~~~~~~~~~
 
 The runs below used the RTL of commit ``d5d458b`` and ran in the
-simulator on a shared 8-core machine with a load average of 30 to 47, so
+simulator on a shared 8-core machine with a load average of 6 to 47, so
 their wall times are several times those of an idle machine. Wall time is
 that of the simulator alone, from start to exit, including its compile.
 The cycles of a long case run from the ``RING_HEAD`` write of a job to
