@@ -294,9 +294,10 @@ that of the simulator alone, from start to exit, including its compile.
 The cycles of a long case run from the ``RING_HEAD`` write of a job to
 its status write. Those of the two ``fs_*`` cases run from before the first
 ``RING_HEAD`` write to the end of the wait for both jobs.
-The five cases of ``test-long-3pass`` ran in three calls of the target,
-each with ``LONG_3PASS_CASES`` set to part of the list, so no single call
-ran all five.
+``make test-long-3pass LONG_JOBS=2`` ended with 5 passed, 0 failed in 29
+min 41 s (34 min 9 s of processor time), two cases at a time. Earlier runs
+of the same cases, one or two at a time at a higher load, gave the same
+cycle counts.
 
 .. list-table::
    :header-rows: 1
@@ -319,23 +320,23 @@ ran all five.
      - passed, 655,389 checks
    * - ``test-long-3pass``, ``long_2p20_o11_w32``
      - 3,805,481 (forward), 3,808,096 (inverse)
-     - 7 min 2 s
+     - 6 min 42 s
      - passed, 25 checks
    * - ``test-long-3pass``, ``long_2p20_l0_o11_w32``
      - 4,957,674 (inverse), 4,960,977 (forward)
-     - 11 min 47 s
+     - 8 min 16 s
      - passed, 25 checks
    * - ``test-long-3pass``, ``long_2p20_coset_o11_w32``
      - 3,996,944 (inverse), 3,995,871 (forward)
-     - 21 min 59 s
+     - 6 min 16 s
      - passed, 25 checks
    * - ``test-long-3pass``, ``long_2p22_coset_o12_w32``
      - 16,507,211
-     - 45 min 4 s
+     - 11 min 23 s
      - passed, 19 checks
    * - ``test-long-3pass``, ``long_2p22_l0_o12_w32``
      - 20,046,432
-     - 47 min 36 s
+     - 10 min 26 s
      - passed, 19 checks
 
 Simulator speed
@@ -381,11 +382,12 @@ busiest. The Verilator build of the full 256-bit configuration was stopped
 by the kernel for lack of memory after 37 minutes, at 2.4 GB, so Verilator
 has no figure at ``FIELD_W`` 256.
 
-In the long runs the simulator reached between 1,100 and 6,200 cycles per
-second at ``FIELD_W`` 256 (``long_2p24``), between 3,500 and 16,700 at 64
-bits (``long_2p24_coset_l0_w64``) and between 4,800 and 22,200 at 32 bits,
-each rate taken over three million cycles, the lower ones at the higher
-load. Over the same hours the 64-bit run was 2.4 to 4.2 times as fast as
+In the long runs the simulator reached between 1,100 and 7,100 cycles per
+second at ``FIELD_W`` 256 (``long_2p24``) and between 3,500 and 22,000 at
+64 bits (``long_2p24_coset_l0_w64``), each taken over three million cycles
+from the progress lines, and between 6,100 and 32,000 over whole 32-bit
+cases of ``test-long-3pass``, the lower figures at the higher load. Over
+the same hours the 64-bit run was 2.4 to 4.2 times as fast as
 the 256-bit run. That ratio, applied to the 17,700 cycles per second of
 the earlier ``test-long-2p24-w64`` run on a quieter machine, gives 4,200
 to 7,400 cycles per second at 256 bits, so ``test-long-2p24``, about 128
