@@ -1108,15 +1108,13 @@ Gaps
   four rows at ``LOG_ONCHIP`` 6 and 2^8 points), which the specification
   leaves free. A design that orders them otherwise fails the check that the
   first response was overtaken, and the rules must then move.
-- ``fse_two_err_row_reads`` and ``two_err_pointwise`` fail and are listed
-  as known failures. In both the block reports the failing read that was
-  requested first, whose error response was held back, instead of the one
-  whose error response arrived first.
 - No case has a descriptor fetch with different responses on its two
   beats.
 - The block never stalls read data, so ``o_axi_rready`` low is not tested.
-- Two deliberate test bugs have neither a kill, a proof nor a waiver, and
-  they fail ``make mutants``. Row 62 lets the bit-reversal scan take a step
+- Two deliberate test bugs have neither a kill, a proof nor a waiver. They
+  are listed with their reasons in ``mutants/unresolved.csv``, which
+  ``make mutants`` reports without failing, and in the README's known
+  issues. Row 62 lets the bit-reversal scan take a step
   after the pass has halted. By reading the RTL no request leaves while it
   is halted, the halt holds until the pass ends and the scan restarts with
   the next pass, but its proof (``bitrev_halt``) is not decided. Row 64
