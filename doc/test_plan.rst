@@ -294,10 +294,11 @@ that of the simulator alone, from start to exit, including its compile.
 The cycles of a long case run from the ``RING_HEAD`` write of a job to
 its status write. Those of the two ``fs_*`` cases run from before the first
 ``RING_HEAD`` write to the end of the wait for both jobs.
-``make test-long-3pass LONG_JOBS=2`` ended with 5 passed, 0 failed in 29
-min 41 s (34 min 9 s of processor time), two cases at a time. Earlier runs
-of the same cases, one or two at a time at a higher load, gave the same
-cycle counts.
+Both 2^24-point runs were held for 3 min 9 s while the 4-thread Verilator
+measurement below ran. ``make test-long-3pass LONG_JOBS=2`` ended with 5
+passed, 0 failed in 29 min 41 s (34 min 9 s of processor time), two cases
+at a time. Earlier runs of the same cases, one or two at a time at a
+higher load, gave the same cycle counts.
 
 .. list-table::
    :header-rows: 1
@@ -338,6 +339,18 @@ cycle counts.
      - 20,046,432
      - 10 min 26 s
      - passed, 19 checks
+   * - ``test-long-2p24``, unfinished
+     - 430 (N=2 job), then 34 million of the 2^24-point forward job
+       by 02:25 UTC, 3 h 6 min after the run started, which is where it was
+       left
+     - not finished
+     - N=2 job passed, no check failed up to that point
+   * - ``test-long-2p24-coset-l0-w64``, unfinished
+     - 86,378,426 (inverse), then 3 million of the forward job by 02:25
+       UTC, 2 h 46 min after the run started, which is where it was left
+     - not finished
+     - inverse job DONE and its six sampled outputs equal to direct
+       evaluation, no check failed up to that point
 
 Simulator speed
 ~~~~~~~~~~~~~~~
