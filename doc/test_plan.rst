@@ -692,6 +692,10 @@ Gaps
 - The block never holds ``o_axi_rready`` or ``o_axi_bready`` low, so the
   R and B stall counters are compared only at zero in the top-level
   cases.
+- ``make test-long-2p24`` and the forward round trip of ``make
+  test-long-2p24-coset-l0-w64`` have not been run to their end, so no
+  2^24-point job at 256 bits and no 2^24-point round trip in layout 0 has
+  passed. Verilator has no speed figure at ``FIELD_W`` 256.
 - Three-pass jobs at ``LOG_ONCHIP`` 11 and 12 run only in ``make
   test-long-3pass``, outside ``make check``, because the first three-pass
   size is 2^20 points at ``LOG_ONCHIP`` 11 and 2^22 at 12. These cases
