@@ -340,14 +340,14 @@ higher load, gave the same cycle counts.
      - 10 min 26 s
      - passed, 19 checks
    * - ``test-long-2p24``, unfinished
-     - 430 (N=2 job), then 34 million of the 2^24-point forward job
-       by 02:25 UTC, 3 h 6 min after the run started, which is where it was
+     - 430 (N=2 job), then 41 million of the 2^24-point forward job
+       by 02:36 UTC, 3 h 17 min after the run started, which is where it was
        left
      - not finished
      - N=2 job passed, no check failed up to that point
    * - ``test-long-2p24-coset-l0-w64``, unfinished
-     - 86,378,426 (inverse), then 3 million of the forward job by 02:25
-       UTC, 2 h 46 min after the run started, which is where it was left
+     - 86,378,426 (inverse), then 18 million of the forward job by 02:36
+       UTC, 2 h 57 min after the run started, which is where it was left
      - not finished
      - inverse job DONE and its six sampled outputs equal to direct
        evaluation, no check failed up to that point
