@@ -902,10 +902,11 @@ that of the simulator alone, from start to exit, including its compile.
 The cycles of a long case run from the ``RING_HEAD`` write of a job to
 its status write. Those of the two ``fs_*`` cases run from before the first
 ``RING_HEAD`` write to the end of the wait for both jobs.
-``make test-long-3pass LONG_JOBS=2`` ended with 5 passed, 0 failed in 29
-min 41 s (34 min 9 s of processor time), two cases at a time. Earlier runs
-of the same cases, one or two at a time at a higher load, gave the same
-cycle counts.
+Both 2^24-point runs were held for 3 min 9 s while the 4-thread Verilator
+measurement below ran. ``make test-long-3pass LONG_JOBS=2`` ended with 5
+passed, 0 failed in 29 min 41 s (34 min 9 s of processor time), two cases
+at a time. Earlier runs of the same cases, one or two at a time at a
+higher load, gave the same cycle counts.
 
 .. list-table::
    :header-rows: 1
@@ -946,6 +947,18 @@ cycle counts.
      - 20,046,432
      - 10 min 26 s
      - passed, 19 checks
+   * - ``test-long-2p24``, unfinished
+     - 430 (N=2 job), then 41 million of the 2^24-point forward job
+       by 02:36 UTC, 3 h 17 min after the run started, which is where it was
+       left
+     - not finished
+     - N=2 job passed, no check failed up to that point
+   * - ``test-long-2p24-coset-l0-w64``, unfinished
+     - 86,378,426 (inverse), then 18 million of the forward job by 02:36
+       UTC, 2 h 57 min after the run started, which is where it was left
+     - not finished
+     - inverse job DONE and its six sampled outputs equal to direct
+       evaluation, no check failed up to that point
 
 Simulator speed
 ~~~~~~~~~~~~~~~
@@ -1080,6 +1093,10 @@ Gaps
 - The block never holds ``o_axi_rready`` or ``o_axi_bready`` low, so the
   R and B stall counters are compared only at zero in the top-level
   cases.
+- ``make test-long-2p24`` and the forward round trip of ``make
+  test-long-2p24-coset-l0-w64`` have not been run to their end, so no
+  2^24-point job at 256 bits and no 2^24-point round trip in layout 0 has
+  passed. Verilator has no speed figure at ``FIELD_W`` 256.
 - Three-pass jobs at ``LOG_ONCHIP`` 11 and 12 run only in ``make
   test-long-3pass``, outside ``make check``, because the first three-pass
   size is 2^20 points at ``LOG_ONCHIP`` 11 and 2^22 at 12. These cases
