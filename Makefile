@@ -52,9 +52,9 @@ ASAP7_SLOW_LIBS := \
 ASAP7_MACRO_LIBS := $(wildcard $(ASAP7_LIB)/fakeregfile_*.lib)
 ASAP7_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
-REQUIRED_TOOLS := $(SIM_TOOL) $(SYNTH_TOOL) $(VERILATOR) $(SLANG) $(PYTHON) $(CC)
+REQUIRED_TOOLS := $(SIM_TOOL) $(SYNTH_TOOL) $(VERILATOR) $(SLANG) $(VERIBLE_FORMAT) $(PYTHON) $(CC)
 
-.PHONY: all check check-tools lint elab test test-model test-units test-mul test-top test-verilator \
+.PHONY: all check check-tools lint lint-format format elab test test-model test-units test-mul test-top test-verilator \
   test-macros test-agen-macros test-release synth synth-mul synth-lane synth-reduced equiv gls \
   gls-synth mutants mutants-seek clean
 
@@ -78,7 +78,18 @@ check-tools:
 	done
 
 # lint
-lint: $(addprefix lint-,$(CONFIGS)) lint-header
+lint: $(addprefix lint-,$(CONFIGS)) lint-header lint-format
+
+# formatting of the RTL, with the formatter's options in one file
+VERIBLE_FORMAT ?= verible-verilog-format
+FORMAT_OPTIONS := --flagfile=dv/lint/verible_format.flags
+RTL_SOURCES = $(sort $(shell find rtl -name '*.sv'))
+
+lint-format:
+	$(VERIBLE_FORMAT) $(FORMAT_OPTIONS) --verify --inplace $(RTL_SOURCES)
+
+format:
+	$(VERIBLE_FORMAT) $(FORMAT_OPTIONS) --inplace $(RTL_SOURCES)
 
 lint-header:
 	$(CC) -std=c11 -Wall -Wextra -pedantic -Werror -fsyntax-only -x c sw/bnt_regs.h

@@ -16,6 +16,7 @@ mutants/proofs/NAME.ys). Rows placed by hand are kept in directed.csv, apart fro
 import argparse
 import concurrent.futures
 import csv
+import difflib
 import hashlib
 import random
 import re
@@ -342,6 +343,34 @@ def follow(args):
         write_directed(follow_rows(read_table(DIRECTED), args))
 
 
+def squeeze(text):
+    return re.sub(r"\s+", "", text)
+
+
+def respace(row, code):
+    """Carries a row over a change of spacing alone: the fault's edits are made to the new text."""
+    old = row["old"]
+    where = dict(zip([index for index, char in enumerate(old) if not char.isspace()],
+                     [index for index, char in enumerate(code) if not char.isspace()]))
+
+    def boundary(index):
+        if index == 0:
+            return 0
+        if not old[index - 1].isspace():
+            return where[index - 1] + 1
+        following = [where[at] for at in range(index, len(old)) if at in where]
+        return following[0] if following else len(code)
+
+    matcher = difflib.SequenceMatcher(None, old, row["new"], autojunk=False)
+    new, last = "", 0
+    for tag, start, end, new_start, new_end in matcher.get_opcodes():
+        if tag != "equal":
+            new += code[last:boundary(start)] + row["new"][new_start:new_end]
+            last = boundary(end)
+    row["old"], row["new"] = code, new + code[last:]
+    print(f"mutants: {row['id']} respaced: {row['old']} -> {row['new']}")
+
+
 def follow_rows(rows, args):
     kept = []
     for row in rows:
@@ -352,8 +381,14 @@ def follow_rows(rows, args):
             path = ROOT / name
             if not path.exists():
                 continue
-            matches = [number for number, line in enumerate(path.read_text().splitlines(), 1)
+            lines = path.read_text().splitlines()
+            matches = [number for number, line in enumerate(lines, 1)
                        if code_of(line).strip() == row["old"]]
+            if not matches:
+                matches = [number for number, line in enumerate(lines, 1)
+                           if squeeze(code_of(line)) == squeeze(row["old"])]
+                if matches:
+                    respace(row, code_of(lines[matches[0] - 1]).strip())
             if matches:
                 found = (name, min(matches, key=lambda number: abs(number - old_number)))
                 if len(matches) > 1 and old_number not in matches:

@@ -257,14 +257,12 @@ package bnt_pkg;
   endfunction
 
   // montgomery form of -1
-  function automatic logic [255:0] mont_minus_one(input logic [255:0] p,
-                                                  input int unsigned width);
+  function automatic logic [255:0] mont_minus_one(input logic [255:0] p, input int unsigned width);
     return p - r_mod_p(p, width);
   endfunction
 
   // montgomery form of 2^-n, which is 2^(width-n) mod p
-  function automatic logic [255:0] mont_inv_pow2(input logic [255:0] p,
-                                                 input int unsigned width,
+  function automatic logic [255:0] mont_inv_pow2(input logic [255:0] p, input int unsigned width,
                                                  input int unsigned n);
     return pow2_mod(width - n, p);
   endfunction
@@ -293,7 +291,7 @@ package bnt_pkg;
   function automatic logic [256:0] csd_pos(input logic [255:0] x);
     logic [257:0] k;
     logic [256:0] pos;
-    k = {2'b00, x};
+    k   = {2'b00, x};
     pos = '0;
     for (int i = 0; i < 257; i++) begin
       if (k[0]) begin
@@ -311,7 +309,7 @@ package bnt_pkg;
   function automatic logic [256:0] csd_neg(input logic [255:0] x);
     logic [257:0] k;
     logic [256:0] neg;
-    k = {2'b00, x};
+    k   = {2'b00, x};
     neg = '0;
     for (int i = 0; i < 257; i++) begin
       if (k[0]) begin

@@ -520,16 +520,16 @@ module bnt_top
 
   // registers start from unknown values, so reset gates the handshakes directly
   assign o_axi_awvalid = axi_awvalid && i_rst_n;
-  assign o_axi_wvalid  = axi_wvalid && i_rst_n;
-  assign o_axi_bready  = axi_bready && i_rst_n;
+  assign o_axi_wvalid = axi_wvalid && i_rst_n;
+  assign o_axi_bready = axi_bready && i_rst_n;
   assign o_axi_arvalid = axi_arvalid && i_rst_n;
-  assign o_axi_rready  = axi_rready && i_rst_n;
+  assign o_axi_rready = axi_rready && i_rst_n;
 
   // axi stalls at the ports
   assign ar_stall = o_axi_arvalid && !i_axi_arready;
-  assign r_stall  = i_axi_rvalid && !o_axi_rready;
+  assign r_stall = i_axi_rvalid && !o_axi_rready;
   assign aw_stall = o_axi_awvalid && !i_axi_awready;
-  assign w_stall  = o_axi_wvalid && !i_axi_wready;
-  assign b_stall  = i_axi_bvalid && !o_axi_bready;
+  assign w_stall = o_axi_wvalid && !i_axi_wready;
+  assign b_stall = i_axi_bvalid && !o_axi_bready;
 
 endmodule

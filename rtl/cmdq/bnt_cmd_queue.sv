@@ -172,8 +172,9 @@ module bnt_cmd_queue
   function automatic logic [AXI_ADDR_W-1:0] ring_addr(input logic [RING_IDX_W-1:0] index);
     logic [RING_LOW_W:0] low;
     low = {1'b0, i_ring_base[RING_LOW_W-1:0]} + ((RING_LOW_W + 1)'(index) << DESC_SHIFT);
-    return {low[RING_LOW_W] ? ring_base_inc_r : i_ring_base[AXI_ADDR_W-1:RING_LOW_W],
-            low[RING_LOW_W-1:0]};
+    return {
+      low[RING_LOW_W] ? ring_base_inc_r : i_ring_base[AXI_ADDR_W-1:RING_LOW_W], low[RING_LOW_W-1:0]
+    };
   endfunction
 
   assign raw_desc = {i_desc_data, beat0_r};

@@ -316,30 +316,30 @@ module bnt_csr
   bnt_perf_counter #(
       .INC_W(1)
   ) u_perf_cycles (
-      .i_clk(i_clk),
+      .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_clear(perf_clear),
-      .i_inc(i_busy),
+      .i_inc  (i_busy),
       .o_value(perf_cycles)
   );
 
   bnt_perf_counter #(
       .INC_W(3)
   ) u_perf_lane_ops (
-      .i_clk(i_clk),
+      .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_clear(perf_clear),
-      .i_inc(i_lane_ops),
+      .i_inc  (i_lane_ops),
       .o_value(perf_lane_ops)
   );
 
   bnt_perf_counter #(
       .INC_W(3)
   ) u_perf_scale_ops (
-      .i_clk(i_clk),
+      .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_clear(perf_clear),
-      .i_inc(i_scale_ops),
+      .i_inc  (i_scale_ops),
       .o_value(perf_scale_ops)
   );
 
@@ -364,10 +364,10 @@ module bnt_csr
     bnt_perf_counter #(
         .INC_W(1)
     ) u_perf_stall (
-        .i_clk(i_clk),
+        .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
         .i_clear(perf_clear),
-        .i_inc(stall_r[channel]),
+        .i_inc  (stall_r[channel]),
         .o_value(perf_stall[channel])
     );
   end

@@ -60,9 +60,9 @@ module bnt_mul_adder
 
       assign sum_nxt = chunk_sum;
     end else begin : g_select
-      logic [BLOCKS:0] block_carry;
-      logic [SPAN-1:0] zero_sum;
-      logic [SPAN-1:0] one_sum;
+      logic [  BLOCKS:0] block_carry;
+      logic [  SPAN-1:0] zero_sum;
+      logic [  SPAN-1:0] one_sum;
       logic [BLOCKS-1:0] zero_carry;
       logic [BLOCKS-1:0] one_carry;
 
