@@ -20,9 +20,15 @@ Units
    * - ``bnt_pkg``
      - widths, latencies, job and status types, constant functions for the
        Montgomery constants and the CSD digits
+   * - ``bnt_top``
+     - connection of the units, AXI valids and readies held low in reset,
+       stall signals of each AXI channel for the counters
    * - ``bnt_csr``
      - APB slave, registers, interrupt, performance counters, AXI stall
        counters
+   * - ``bnt_perf_counter``
+     - 64-bit counter whose upper half takes a registered carry one cycle
+       late, so software reads HI, LO and HI again
    * - ``bnt_cmd_queue``
      - descriptor fetch and validation, overlap masks, status write-back
        in ring order, ring tail
@@ -39,6 +45,9 @@ Units
    * - ``bnt_seq_fourstep``
      - passes and batches of four-step transforms and chunked pointwise
        jobs, their errors and drains
+   * - ``bnt_seq_fourstep_req``
+     - table, load, compute and store requests of a four-step pass from its
+       geometry and batch numbers
    * - ``bnt_seq_bitrev``
      - bit-reversal pass of layout 0 jobs above 2^LOG_ONCHIP points
    * - ``bnt_dma_rd``
@@ -54,30 +63,40 @@ Units
    * - ``bnt_mont_mul``
      - Montgomery multiplier, one product per cycle
    * - ``bnt_twiddle``
-     - root check, stage and factor tables, twiddle RAM
+     - root check, stage and factor tables, multiplier shared by the table
+       builds and the factor stream
+   * - ``bnt_twiddle_stream``
+     - factor tables of four-step column batches, one batch ahead
+   * - ``bnt_twiddle_ram``
+     - two twiddle buffers of four banks, read steering and broadcast to
+       the lanes
    * - ``bnt_ram_1r1w``
      - RAM wrapper, register-file macros for arrays over 4,096 bits
+   * - ``bnt_fifo``
+     - FIFO of any depth with empty and full flags
+   * - ``bnt_prefix_adder``
+     - Kogge-Stone prefix adder with carry in and out
 
 Job flow
 --------
 
 The command queue fetches a descriptor while fewer than three jobs are in
 flight, checks it and gives it a slot, which is its sequence number modulo
-four. The ring index is not used, because with a ring size that is not a
-multiple of four two jobs in flight could share it.
-A bad descriptor is completed by the queue without reaching the sequencer.
-Every other job is handed to the sequencer together with two slot masks.
+four. The ring index is not used as the slot, because with a ring size that
+is not a multiple of four two jobs in flight could share it. A bad
+descriptor is completed by the queue without reaching the sequencer. Every
+other job is handed to the sequencer together with two slot masks.
 ``wait_load`` names the earlier jobs whose destination overlaps one of its
 sources, and ``wait_store`` names those whose destination overlaps its own
-destination. A masked job waits until the earlier job's data writes are
-all acknowledged. When a job is accepted into a slot, that slot's bit is
+destination. A masked job waits until all data writes of the earlier job
+are acknowledged. When a job is accepted into a slot, that slot's bit is
 cleared from every other job's masks, because the previous owner of the
 slot has completed.
 
 The sequencer handles jobs in order in each of its phases. Twiddle buffers
-are claimed in job order, and a job claims every buffer it needs at once
-(one for a plain transform, two for a coset transform, one factor buffer
-for a pointwise job). This avoids a later job holding a buffer that an
+are claimed in job order, and a job claims all the buffers it needs at
+once (one for a plain transform, two for a coset transform, one factor
+buffer for a pointwise job), to avoid a later job holding a buffer that an
 earlier one needs. A job releases its twiddle buffers when it ends, with
 any status, after its table build and its lane reads have finished.
 
@@ -87,11 +106,11 @@ before the store's write responses return. The compute pass of a job
 starts when its load and its table build have finished and the previous
 compute pass has been issued. A job whose root check or load failed skips
 the compute pass and the store. Its outcome is decided after both the
-table build and the load have finished, by the priority of the
-specification.
+table build and the load have finished, by the outcome priority of the
+interface specification (section Job outcomes).
 
-The store is always in natural order. The orders of the load and the
-algorithm are chosen to make that possible:
+The store is always in natural order, and the orders of the load and the
+algorithm are chosen to make that possible.
 
 .. list-table::
    :header-rows: 1
@@ -129,10 +148,10 @@ A butterfly stage ``s`` pairs addresses that differ in bit ``s``. An issue
 group of ``LANES`` butterflies adds the bits {0, 1, 2} without ``s mod 3``
 (both of them for four lanes, the lower one for two lanes). The three bits
 have distinct residues modulo 3, so the 2 x ``LANES`` elements of a group
-are in distinct banks, and the writes of the group, which return
-``LANE_LATENCY`` cycles later in the same order, are too. The two elements
-of a DMA beat differ in one address bit, also for a bit-reversed load, so
-DMA traffic never conflicts either.
+are in distinct banks. The writes of the group return ``LANE_LATENCY``
+cycles later in the same order and are in distinct banks as well. The two
+elements of a DMA beat differ in one address bit, also for a bit-reversed
+load, so DMA traffic does not conflict either.
 
 Twiddle tables
 --------------
@@ -148,10 +167,9 @@ independent products, so the multiplier takes one product per cycle. The
 smaller tables are copies of every 2^k-th entry of the largest one,
 multiplied by the Montgomery form of 1 so that every write comes from the
 multiplier. The tables of a 2^12-point job take 4,352 cycles (measured by
-``make test-twiddle``). Entry ``e``
-is placed in bank ``{e[2]^e[1], e[2]^e[0]}``. The lanes of an issue group
-then read distinct banks, or the same entry, which is read once and
-broadcast. A factor table holds one factor per scratchpad address.
+``make test-twiddle``). Entry ``e`` is placed in bank
+``{e[2]^e[1], e[2]^e[0]}``. The lanes of an issue group then read distinct
+banks, or the same entry, which is read once and broadcast. A factor table holds one factor per scratchpad address.
 
 RAMs
 ----
@@ -181,22 +199,22 @@ depth, and registers the read row to select the read data.
      - ``FIELD_W`` x 64
      - 1
 
-A read and a write of one address in the same cycle are undefined in the
-macros. The models return unknown read data for them, and the wrapper
-asserts that they never occur.
+A read and a write of one address in the same cycle give undefined read
+data in the macros. The models return unknown data for such a read, and the
+wrapper asserts that it does not occur.
 
 Montgomery multiplier
 ---------------------
 
 The multiplier computes Ma = A·B with three Karatsuba levels down to 27
-leaf tiles of 35 x 35 bits, Mb as the low half of Ma_lo·Q from the CSD
-digits of Q, and the result from one tree that adds Ma_hi, the CSD rows of Mb·P above column ``FIELD_W`` and
-the top columns of the low half with a rounding constant, followed by one
-conditional subtraction of the modulus. The reference document "How to
+leaf tiles of 35 x 35 bits, and Mb as the low half of Ma_lo·Q from the CSD
+digits of Q. One tree then adds Ma_hi, the CSD rows of Mb·P above column
+``FIELD_W`` and the top columns of the low half with a rounding constant,
+and one conditional subtraction of the modulus follows. Note that "How to
 optimize Montgomery modular multiplication on FPGA" (section 2.2) ends its
-fourth step with a reduction modulo P. The multiplier instead shifts by
-``FIELD_W`` exactly and subtracts the modulus at most once, which is the
-correct form.
+fourth step with a reduction modulo P. The multiplier shifts by ``FIELD_W``
+bits and subtracts the modulus at most once instead, because for operands
+below P the shifted sum is below 2P.
 
 Each leaf tile resolves its own product with a carry-propagate add before
 the 125 signed leaf terms are recombined in one compressor tree, which
@@ -211,11 +229,11 @@ registered one stage ahead, so the chunk's own stage only selects them
 with the incoming carry. An add takes one stage for every 64 bits, and the
 Karatsuba half sums and the leaf product adds one for every 48 bits.
 Synthesis trades the spare time of a prefix adder for area and builds adds
-that nearly fill a stage as carry chains. It built a 64-bit chunk as one
-ripple of full adders, also when the chunk was written as a one-stage
-carry-select add, and the register between block sums and select prevents
-that. The latency is 34 cycles at every field width, and narrow builds pad
-their output to it.
+that nearly fill a stage as carry chains. Without the register between the
+block sums and the select, it builds a 64-bit chunk as one ripple of full
+adders, also when the chunk is written as a one-stage carry-select add.
+The latency is 34 cycles at every field width, and narrow builds pad their
+output to it.
 
 The lane registers its operands from the scratchpad, and its modular add
 and subtract run in six chunks of about 43 bits with a final select stage.
@@ -228,9 +246,9 @@ A transform above 2^LOG_ONCHIP points runs in passes through memory. With
 C = LOG_ONCHIP - 3, the element index is split into axes. A job of up to
 2^(2 x LOG_ONCHIP - 3) points has two passes, a column axis of 2^C
 elements at a stride of N / 2^C and a row axis of N / 2^C contiguous
-elements. A larger job has three, two column axes of 2^C elements at
-strides N / 2^C and N / 2^(2C), and rows of N / 2^(2C) elements. Rows are
-never longer than 2^LOG_ONCHIP and never shorter than 16 elements.
+elements. A larger job has three passes, two column axes of 2^C elements
+at strides N / 2^C and N / 2^(2C), and rows of N / 2^(2C) elements. A row
+holds from 16 to 2^LOG_ONCHIP elements.
 
 A forward job runs the axes in order, each pass with DIF, so every pass
 takes natural input and leaves its axis bit-reversed. The result is
@@ -266,8 +284,8 @@ stage tables of the axis root w^(N / 2^log_m). The table request of a
 pass carries ``log_m`` and the number of squares (``pre_squares``), and the
 twiddle unit squares the job root down to the axis root before it builds
 the tables, so the root check of every pass compares w^(N/2) with -1. A
-table request never has more than 2^LOG_ONCHIP entries, and the twiddle
-unit asserts that.
+table request has at most 2^LOG_ONCHIP entries, which the twiddle unit
+asserts.
 
 The inter-pass twiddles are applied in the column passes, after the stages
 of a forward job (post-scale) and before the stages of an inverse job
@@ -323,9 +341,9 @@ that two groups fit one buffer, and 2 and 1 below.
 A group is loaded with the usual tile addressing (column j of row r at
 {j, r}) into a slot of a scratchpad buffer and stored with the
 transposed, reversed addressing {rev(r), rev(j)}, so the exchange costs no
-compute. A group and its partner rev(m) always travel in the same batch:
-the pass scans m upwards, skips every m above its own reverse, and fills
-a buffer with such units. A batch is stored only after every group of it
+compute. A group and its partner rev(m) always travel in the same batch.
+The pass scans m upwards, skips each m above its reverse, and fills a
+buffer with such pairs. A batch is stored only after every group of it
 has been loaded, so the pass works in place. The buffers alternate as in
 the other passes, and the store side replays the load side's scan.
 
@@ -340,9 +358,9 @@ Coset transforms
 
 With i = i1 x N / 2^C + J, where i1 is the row and J the column of the
 first axis, the coset factor g^i is G^i1 x g^J with G = g^(N / 2^C). The
-factor g^J is constant down a column of the first axis, so, because the
-column transform is linear, it is folded into that pass's inter-pass
-factors: the factor stream starts column J at F x g^J instead of F. The
+factor g^J is constant down a column of the first axis and the column
+transform is linear, so g^J is folded into the inter-pass factors of that
+pass. The factor stream starts column J at F x g^J instead of F. The
 factor G^i1 depends on the row alone. It is applied by a scale pass of
 its own from a table of 2^C entries that the twiddle unit builds beside
 the pass's stage tables, at entries 2^(LOG_ONCHIP - 1) and up of the
@@ -371,8 +389,8 @@ have several transfers in flight on both channels, and they complete in
 request order, so the first transfer to complete with an error need not
 hold the first error response of the job.
 
-The order of arrival is therefore decided when the responses come in.
-Each DMA sends the first error response of a transfer to
+The order of arrival is therefore decided as the responses come in. Each
+DMA sends the first error response of a transfer to
 ``bnt_seq_first_error`` with the transfer's slot, two cycles after the
 response is taken at its port on both channels, so that the two channels
 keep the order of the ports. The unit keeps one bit per slot, cleared when
