@@ -1,15 +1,19 @@
 Design review
 =============
 
-The plan was reviewed three times by readers who had only the
-requirements and the plan, the third time for the four-step path. Each finding below is a concrete case that broke the plan, with
-the fix that the design carries and the test or run that covers it. Test
-names are cases in ``dv/tests/cases`` run by ``make test``, unless a make
-target is named. The seven longest four-step cases of the full build
+Each finding below is a concrete case that breaks the design, with the fix
+that the design carries and the case or run that covers it. Findings R, S
+and T come from three reviews of the plan against the requirements, the
+third limited to the four-step path, and findings A from the RTL.
+
+A name in the last column is a top-level case in ``dv/tests/cases`` unless
+a make target, a proof or an assertion is named. The cases run under
+``make test``, except the seven longest four-step cases of the full build
 (``fs_full_2p13``, ``fs_full_2p16``, ``fs_coset_full_2p13``,
 ``fs_l0_full_2p13``, ``fs_sweep_o8_w256_l4``, ``fs_sweep_o12_w256_l4`` and
-``pw_s3_w256_o12_l4``) run under ``make test-release`` instead. A finding marked open is also in the known issues of the
-README.
+``pw_s3_w256_o12_l4``), which run under ``make test-release``. A finding
+whose fix leaves a limit or an unfinished run is also listed in the known
+issues of the README.
 
 First review
 ------------
@@ -87,7 +91,8 @@ First review
        could not overlap load, compute and store.
      - missed target
      - The queue keeps three jobs in flight.
-     - ``perf_l4_o12`` (job period 6,177 cycles)
+     - ``perf_l4_o12`` (the job period is given in the measured results of
+       the README)
    * - R8
      - In a large job the lowest offending element was not in the first
        batch, and the wrong index was reported.
@@ -121,10 +126,9 @@ First review
        units as blocks of their own, and the top level at one lane,
        2^10-entry buffers and a 64-bit field. The full design goes through
        synthesis and timing.
-     - ``make synth``; ``make pnr`` (the multiplier, the lane, the twiddle
-       unit and both DMA units are routed with no router violation and meet
-       setup and hold, the top level is not yet routed clean, see the known
-       issues)
+     - ``make synth`` and ``make pnr`` (the multiplier, the lane, the
+       twiddle unit and both DMA units route with no router violation, and
+       the reduced top level does not route clean, see the known issues)
    * - R12
      - A four-step tile with 64-byte aligned addresses could cross a 4 KiB
        boundary.
@@ -137,9 +141,8 @@ First review
    * - R13
      - A 2^24-point job is about 60 million cycles.
      - test cost
-     - A long simulation target outside the per-landing run. The same
-       three-pass sequencing runs in the per-landing run on small
-       scratchpads.
+     - The 2^24-point jobs run as long simulation targets outside CI. The
+       same three-pass sequencing runs in CI on small scratchpads.
      - ``make test-long-2p24``, ``make test-long-2p24-w64`` (see the README
        for what has been run); ``fs_o4_w16_l1``, ``fs_o5_w32_l2``,
        ``fs_o6_w16_l4``, ``fs_o8_w32_l1`` (three-pass jobs)
@@ -179,10 +182,10 @@ Second review
      - Twiddle buffers are granted in job order, and a job claims every
        buffer it needs at once.
      - ``coset_mix_w64_l4``, ``coset_mix_w16_l1`` (coset jobs claiming two
-       buffers between plain jobs); the sequencer ownership proof
-       (``make formal-long``, ``seq.owners``); the exact sequence, a 2^14-point
-       pointwise job followed at once by a resident coset job, in
-       ``pw_s3_w256_o12_l4`` and ``pw_s3_w16_o6_l4``
+       buffers between plain jobs), the sequencer ownership proof
+       ``seq.owners`` (``make formal-long``), and the exact sequence, a
+       four-chunk pointwise job followed at once by a resident coset job, in
+       ``pw_s3_w256_o12_l4`` (2^14 points) and ``pw_s3_w16_o6_l4``
    * - S4
      - The coset column table of a 2^21-point job did not fit beside the
        2^12-point stage tables.
@@ -208,21 +211,22 @@ Second review
      - A job whose destination overlaps an earlier job's destination writes
        nothing until that job's writes are acknowledged. The write DMA
        takes a new store before the responses of the previous one are in,
-       so this check is the only guard.
-     - ``mixed_stream``, ``same_dst_order``. Writes of one pass and reads
-       of the next meet on the destination of a four-step job, and a pass
-       starts only when every write of the previous pass has its response
-       (``fs_full_2p13``, ``fs_o6_w16_l4``, ``fs_ordering``)
+       so this check is the only guard. Within a four-step job a pass
+       starts only when every write of the previous pass has its response.
+     - ``mixed_stream``, ``same_dst_order``, ``same_dst_order_wreorder``,
+       ``dst_overtake_wreorder`` (the earlier job's writes answered late and
+       the write order checked at the ports, which a copy without the wait
+       fails, directed row ``d1``), and for the passes of one job
+       ``fs_full_2p13``, ``fs_o6_w16_l4`` and ``fs_ordering``
 
 Third review
 ------------
 
-The third review took the four-step plan of the architecture, with its
-pass plan, tile geometry, factor formula and interlocks. It checked the
-index algebra with a model of the tile mapping, the factor tables and the
-ladder for two- and three-pass jobs from LOG_ONCHIP 4 to 12, and found it
-sound (forward results at rev(k), exact round trips, N^-1 applied once).
-The faults it showed are below.
+The third review covered the four-step path (pass plan, tile geometry,
+factor formula and interlocks). Its model of the tile mapping, the factor
+tables and the ladder for two- and three-pass jobs from LOG_ONCHIP 4 to 12
+found the index algebra sound, with forward results at rev(k), exact round
+trips and N^-1 applied once.
 
 .. list-table::
    :header-rows: 1
@@ -293,11 +297,10 @@ The faults it showed are below.
      - ``make test-twiddle`` (cancels during the build, then a normal
        request)
 
-After the reviews
------------------
+RTL findings
+------------
 
-The faults below were found in the RTL after the three reviews, the first
-by cases with two failing bursts and the second by synthesis and the
+A1 was found by cases with two failing bursts, and A2 by synthesis and the
 equivalence check of the reduced top level.
 
 .. list-table::
