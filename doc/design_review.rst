@@ -38,8 +38,8 @@ First review
      - ``make test-mul`` (those operands and random pairs at 16, 32, 64 and
        256 bits), ``mont_edge_w16``, ``mont_edge_w64``, ``mont_edge_w256``
    * - R2
-     - Back-to-back resident jobs of different layouts or sizes: the next
-       job's load overwrote the previous result before it was stored.
+     - In back-to-back resident jobs of different layouts or sizes, the
+       next job's load overwrote the previous result before it was stored.
      - wrong result, critical
      - A resident load starts only after the previous store has read the
        whole buffer.
@@ -55,11 +55,12 @@ First review
        twiddle unit writes a batch's factor table only after the address
        generator reports the previous table used, and a scale pass waits
        until the table is complete.
-     - ``roundtrip_w256``, ``coset_mix_w64_l4``, ``coset_mix_w16_l1``
-       (coset, inverse coset and plain jobs back to back); ``fs_full_2p13``,
-       ``fs_full_2p16``, ``fs_o5_w32_l2``, ``fs_o8_w32_l1``,
-       ``fs_perf_2p20``; ``make test-twiddle`` (a late use of a table) and
-       ``make test-agen`` (a late ready)
+     - * ``roundtrip_w256``, ``coset_mix_w64_l4``, ``coset_mix_w16_l1``
+         (coset, inverse coset and plain jobs back to back)
+       * ``fs_full_2p13``, ``fs_full_2p16``, ``fs_o5_w32_l2``,
+         ``fs_o8_w32_l1``, ``fs_perf_2p20``
+       * ``make test-twiddle`` (a late use of a table) and ``make test-agen``
+         (a late ready)
    * - R4
      - Table seeds built by dependent multiplications cost a multiplier
        latency per seed.
@@ -70,8 +71,8 @@ First review
      - ``make test-twiddle`` measures 4,352 cycles for the tables of a
        2^12-point job
    * - R5
-     - A write error on the last burst of job k while an in-place job k+1
-       had already written its output: restarting k+1 read its own output.
+     - A write error hit the last burst of job k after an in-place job k+1
+       had written its output, and restarting k+1 read its own output.
      - wrong result
      - Only the failing job ends with an error. Later jobs are never
        restarted.
@@ -99,9 +100,9 @@ First review
      - wrong status
      - The index is the lowest over the whole source. A four-step job reads
        the rest of its first pass through the check alone.
-     - ``non_canonical``, ``non_canonical_spread`` for resident jobs;
-       ``fs_non_canonical`` (a later tile holds the lower index, and the
-       last index)
+     - * ``non_canonical``, ``non_canonical_spread`` (resident jobs)
+       * ``fs_non_canonical`` (a later tile holds the lower index, and the
+         last index)
    * - R9
      - An inverse coset 2^20-point job needed about 8,192 twiddle products
        per 6,656-cycle batch.
@@ -135,17 +136,19 @@ First review
      - protocol violation, minor
      - Four-step jobs need 256-byte alignment, and every burst is split at
        4 KiB.
-     - ``fs_bad_desc`` (64-byte aligned four-step jobs are bad
-       descriptors); ``make test-dma`` (tile bursts and the 4 KiB rule); the
-       memory model's 4 KiB assertion in every case
+     - * ``fs_bad_desc`` (64-byte aligned four-step jobs are bad
+         descriptors)
+       * ``make test-dma`` (tile bursts and the 4 KiB rule)
+       * the memory model's 4 KiB assertion in every case
    * - R13
      - A 2^24-point job is about 60 million cycles.
      - test cost
      - The 2^24-point jobs run as long simulation targets outside CI. The
        same three-pass sequencing runs in CI on small scratchpads.
-     - ``make test-long-2p24``, ``make test-long-2p24-w64`` (see the README
-       for what has been run); ``fs_o4_w16_l1``, ``fs_o5_w32_l2``,
-       ``fs_o6_w16_l4``, ``fs_o8_w32_l1`` (three-pass jobs)
+     - * ``make test-long-2p24``, ``make test-long-2p24-w64`` (the README
+         gives how far each has run)
+       * ``fs_o4_w16_l1``, ``fs_o5_w32_l2``, ``fs_o6_w16_l4``,
+         ``fs_o8_w32_l1`` (three-pass jobs)
 
 Second review
 -------------
@@ -205,8 +208,8 @@ Second review
        jobs are bad descriptors with the destination untouched, and equal
        start addresses run in place)
    * - S6
-     - Two N=2 jobs to one destination: the later job's write could land
-       first.
+     - Of two N=2 jobs to one destination, the write of the later job could
+       land first.
      - wrong result
      - A job whose destination overlaps an earlier job's destination writes
        nothing until that job's writes are acknowledged. The write DMA
@@ -244,14 +247,16 @@ trips and N^-1 applied once.
      - hang
      - The sequencer cancels the stream on every end other than done, and
        the twiddle unit starts no stream after a failed root check.
-     - ``fs_non_canonical``, ``fs_bad_root`` (each followed by jobs that
-       complete); ``make test-twiddle`` (a stream request with a bad root)
+     - * ``fs_non_canonical``, ``fs_bad_root`` (each followed by jobs that
+         complete)
+       * ``make test-twiddle`` (a stream request with a bad root)
    * - T2
      - A read error on the first source burst of a job with a bad root
        returned before the root check and was reported as an AXI error.
      - wrong status
      - The job ends only after the first pass's root check has reported,
-       and the outcome then follows the priority of the specification.
+       and the outcome then follows the outcome priority of the interface
+       specification (section Job outcomes).
      - ``fs_bad_root`` (bad root over a non-canonical source),
        ``fs_bad_root_read_error`` (bad root and a read error on the first
        source burst)
@@ -269,8 +274,9 @@ trips and N^-1 applied once.
        an issued compute left that compute, and the drain, waiting forever.
      - hang
      - The stream is cancelled only after every issued compute has ended.
-     - ``fse_column_error_w32``, ``fse_row_error_w16``,
-       ``fse_abort_passes_w16``; assertion ``a_cancel_after_compute``
+     - * ``fse_column_error_w32``, ``fse_row_error_w16``,
+         ``fse_abort_passes_w16``
+       * assertion ``a_cancel_after_compute``
    * - T5
      - The factor table of a column batch takes longer than the batch's
        stages with four lanes below LOG_ONCHIP 12 (2,148 against 2,048
@@ -323,12 +329,12 @@ equivalence check of the reduced top level.
        per-slot bit in the sequencer that both DMAs consult two cycles
        after the response is taken at the port. The chosen transfer's done
        carries a mark, and every controller keeps the marked error.
-     - ``fse_two_err_col_reads``, ``fse_two_err_col_read_write``,
-       ``fse_two_err_row_reads``, ``fse_two_err_row_read_write``,
-       ``two_err_reads``, ``two_err_pointwise``, ``two_err_read_write``;
-       ``make test-reversal`` (a failing read and a failing write);
-       ``make test-dma`` (mark on every failing transfer); assertions
-       ``error_before_done`` and ``a_one_first``
+     - * ``fse_two_err_col_reads``, ``fse_two_err_col_read_write``,
+         ``fse_two_err_row_reads``, ``fse_two_err_row_read_write``,
+         ``two_err_reads``, ``two_err_pointwise``, ``two_err_read_write``
+       * ``make test-reversal`` (a failing read and a failing write)
+       * ``make test-dma`` (mark on every failing transfer)
+       * assertions ``error_before_done`` and ``a_one_first``
    * - A2
      - In a one-lane build the address generator selects a lane's twiddle
        with a one-bit source field, and synthesis found that the field
@@ -338,7 +344,7 @@ equivalence check of the reduced top level.
        take the unknown value as don't care.
      - latent, minor
      - The source field is masked to the lanes that exist.
-     - every one-lane case (``sweep_w16_o6_l1``,
-       ``macros_resident_w64_o10_l1``) and ``make gls-synth``; the
+     - Every one-lane case (``sweep_w16_o6_l1``,
+       ``macros_resident_w64_o10_l1``) and ``make gls-synth``. The
        equivalence of a routed reduced top level with the fix has not been
-       run, because that layout did not finish (see the README)
+       run, because that layout does not route clean (see the README).
