@@ -197,7 +197,8 @@ the net or assumes exactly what that proof shows.
        half of ``sum + carry`` one cycle earlier and ``o_product_hi`` the
        high half two cycles earlier
      - k-induction, depth 4
-     - ``product_split``, ``product_rows``, ``product_add``
+     - ``product_split``, ``product_rows``, ``product_add``, and in
+       simulation only ``product_value`` (the low and high halves of a·b)
    * - ``mul.low``
      - ``bnt_mul_low``, ``FIELD_W`` 16
      - none
@@ -215,11 +216,11 @@ the net or assumes exactly what that proof shows.
    * - ``mul.full``
      - ``bnt_mont_mul``, ``FIELD_W`` 16
      - ``product_lo``, ``product_hi``
-     - assumes ``product_lo`` is the low half of ``a_r * b_r`` 9 cycles
-       earlier and ``product_hi`` the high half 10 cycles earlier; asserts
-       ``o_c < MODULUS``, ``o_c * 2^16`` equal to a·b + Mb·P or that less
-       P·2^16, and ``o_valid`` exactly ``MUL_LATENCY`` cycles after
-       ``i_valid``
+     - With ``product_lo`` assumed to be the low half of ``a_r * b_r`` 9
+       cycles earlier and ``product_hi`` the high half 10 cycles earlier,
+       ``o_c < MODULUS``, ``o_c * 2^16`` equals a·b + Mb·P or that less
+       P·2^16, and ``o_valid`` follows ``i_valid`` by ``MUL_LATENCY``
+       cycles.
      - bounded, depth 36
      - ``mul_bound``, ``mul_identity``, ``mul_latency``
 
@@ -261,18 +262,18 @@ high)·2^h + low.
    the operand registers, the alignment delays and the output pad.
 
 Every carry-propagate add stays in place in the proof of the module that
-holds it, so the proofs above cover the adds at 16 bits. ``mul.prefix`` and ``mul.adder`` prove them on
-their own, through their ports, also at the stage splits of the 256-bit
-build. Steps 2 and 4 rest on the Karatsuba identity and on the linearity
+holds it, so the proofs above cover the adds at 16 bits. ``mul.prefix``
+and ``mul.adder`` prove them on their own, through their ports, also at the
+stage splits of the 256-bit build. Steps 2 and 4 rest on the Karatsuba identity and on the linearity
 of K, which are algebra and are not checked by a solver. The latencies are
 literal numbers in the harnesses, and ``mul.product`` checks at elaboration
 that 3 + 2 + 4 is the package's product latency.
 
 The datapath has no feedback, so a state from the first valid output on is
-reached at that step by some input sequence. The bounded proofs therefore
-cover every later cycle: ``mul.full`` checks up to step 35, the first valid
-output of operands entering right after reset, and ``mul.reduce`` up to
-step 7, two steps past its first output.
+reached at that step by some input sequence, and the bounded proofs
+therefore cover every later cycle. ``mul.full`` checks up to step 35, the
+first valid output of operands entering right after reset, and
+``mul.reduce`` up to step 7, two steps past its first output.
 
 At 256 bits the multiplier runs the same RTL with other parameters, so the
 16-bit chain says nothing directly about its constants (the CSD digits of
@@ -323,9 +324,8 @@ Running
 ``make formal`` runs every proof but those in ``FORMAL_LONG`` and fails
 on a failed or undecided proof and on any tool error. A proof still
 running after ``FORMAL_TIMEOUT`` seconds (1,800 by default) is stopped and
-fails. ``make formal-long`` runs the proofs in ``FORMAL_LONG``, which need
-more than the 3 minutes that CI gives ``make formal``. Only ``seq.owners``
-is there.
+fails. ``make formal-long`` runs the proofs in ``FORMAL_LONG``, which take
+too long for every CI run. Only ``seq.owners`` is there.
 
 The table gives each proof's wall time as measured by ``/usr/bin/time``
 around ``make formal-proof-<proof>``, and its CPU time as the proof tool
@@ -333,8 +333,8 @@ reports it. The proofs ran at most three at a time on a shared 8-core
 machine whose load average stayed between 27 and 43, so the wall times are
 two to four times the CPU times. ``make -j3 formal`` took 579 seconds
 under that load, and ``make -j8 formal`` was not timed. On an idle 8-core
-machine its wall time should come close to the longest CPU time in it,
-that of ``seq.any_slot`` (165 and 178 seconds in two runs).
+machine its wall time is expected to come close to the longest CPU time in
+it, that of ``seq.any_slot`` (165 and 178 seconds in two runs).
 
 .. list-table::
    :header-rows: 1
