@@ -14,8 +14,9 @@ failure or watchdog expiry is seen.
 The cases run in the simulator (``make test-top``) and under Verilator
 (``make test-verilator`` for a short list, ``make coverage`` for the
 coverage list). The multiplier, lane, twiddle unit, address generator,
-DMA and register-file macro models also have unit testbenches
-(``make test-units``), which are not part of the coverage figures below.
+DMA, bit-reversal pass and register-file macro models also have unit
+testbenches (``make test-units``), which are not part of the coverage
+figures below.
 
 Seven four-step cases of the full build take over 100 s of CPU each
 (``fs_full_2p13``, ``fs_full_2p16``, ``fs_coset_full_2p13``,
@@ -271,7 +272,7 @@ pending, gets no rules.
 
 The memory logs every error response with the cycle of its request and the
 cycle in which the block took it. A job that meets two error rules is checked
-against that log: the status word must be the one the model gives for the
+against that log. Its status word must be the one the model gives for the
 rule whose error response arrived first, and ``ERR_ADDR`` must be the start
 address of that burst as logged. The check also fails when the first
 response to arrive came from the first failing burst requested, because the
@@ -432,9 +433,9 @@ written, and both arms of a ``?:``). The report counts them as follows.
   runs that define ``BNT_RAM_MACROS``, none of which is in the coverage
   list.
 - Concurrent assertions and continuous assignments carry no points, so
-  files made only of them (``bnt_top.sv``, ``bnt_lane_prefix_adder.sv``
-  and the multiplier's leaf, low-half and product files) show no points.
-  Toggle coverage is the only measure of that logic.
+  files made only of them (for example ``bnt_top.sv`` and
+  ``bnt_prefix_adder.sv``) show no points. Toggle coverage is the only
+  measure of that logic.
 
 Toggle coverage is reported, without a limit, when the target runs with
 ``COVERAGE_TOGGLE=1``.
@@ -471,9 +472,12 @@ Results
 ~~~~~~~
 
 The figures below were measured by ``make coverage`` with the case list
-in ``dv/coverage/coverage.mk``: 39 cases over 13 builds, all passing,
-as part of a ``make check`` run in a clean clone. Files with no points are
-omitted.
+in ``dv/coverage/coverage.mk`` (39 cases over 13 builds, all passing), as
+part of a ``make check`` run in a clean clone. They were taken on an
+earlier revision of the RTL, which did not yet contain
+``bnt_seq_resident.sv`` and ``bnt_seq_first_error.sv``, so those files have
+no row, and their totals differ from the line and branch coverage that the
+README gives for the current RTL. Files with no points are omitted.
 
 .. list-table::
    :header-rows: 1
@@ -552,52 +556,55 @@ with toggle coverage.
 Uncovered code
 ~~~~~~~~~~~~~~
 
+The code below was left uncovered in the run of the table above. The
+coverage report gives the line numbers of each run.
+
 .. list-table::
    :header-rows: 1
 
-   * - Lines
+   * - File
      - Code
      - Reason
-   * - ``bnt_cmd_queue.sv`` 198
+   * - ``bnt_cmd_queue.sv``
      - default arm of the descriptor hold state
      - every state has its own arm
-   * - ``bnt_cmd_queue.sv`` 431
+   * - ``bnt_cmd_queue.sv``
      - ``QERR_INFO.RESP`` taken from an earlier beat
      - needs a descriptor fetch whose first beat has an error response and
        whose last beat is OKAY, which the testbench memory cannot produce
        because it gives one response to a whole burst
-   * - ``bnt_dma_rd.sv`` 231 to 232
+   * - ``bnt_dma_rd.sv``
      - the read address generator stopped before the end of a load
      - no case ends a load while its read addresses are still being
        issued, for example an abort during the load of a 2^LOG_ONCHIP-point
        job with frequent ``i_axi_arready`` stalls
-   * - ``bnt_seq_bitrev.sv`` 164, ``bnt_seq_fourstep.sv`` 336
+   * - ``bnt_seq_bitrev.sv``, ``bnt_seq_fourstep.sv``
      - default arms of the pass and job states
      - every state has its own arm
-   * - ``bnt_seq_fourstep.sv`` 285, 317
+   * - ``bnt_seq_fourstep.sv``
      - the stream cancel when a job ends in its root check or in its
        bit-reversal pass
      - the twiddle unit has no stream running in these states in any case
        of the coverage list, so the job goes straight to its report
-   * - ``bnt_seq_fourstep_req.sv`` 93
+   * - ``bnt_seq_fourstep_req.sv``
      - the column branch of the axis length function
      - counted as never taken, although column passes, which take it, run
-       in the coverage list; the cause was not investigated
-   * - ``bnt_twiddle.sv`` 400
+       in the coverage list. The cause was not investigated.
+   * - ``bnt_twiddle.sv``
      - a cancel in two build states
      - the cancels are covered by ``make test-twiddle`` only
-   * - ``bnt_twiddle.sv`` 392 to 393, 499
+   * - ``bnt_twiddle.sv``
      - default arms of the build state and of the operand select
      - every state and operand code has its own arm
-   * - ``bnt_twiddle_stream.sv`` 321 to 322, 411
+   * - ``bnt_twiddle_stream.sv``
      - default arms of the stream state and of the operand select
      - every state and operand code has its own arm
 
 Deliberate test bugs
 --------------------
 
-The tests are measured by deliberate test bugs: one-line faults planted in
-copies of the RTL, never in the product. Each row of
+The tests are measured by deliberate test bugs, which are one-line faults
+planted in copies of the RTL, never in the product. Each row of
 ``mutants/table.csv`` gives the unit, file and line, the fault operator,
 the old and the new text of the line, and the one test that must kill the
 fault. That test is a unit bench of one build (``test-mul-16``,
@@ -784,41 +791,59 @@ mutants`` until a new case kills it, a proof shows it equivalent or it is
 waived.
 
 A seek over every case first runs all of them on the unchanged tree, the
-longest first (one such attempt had finished 8 of 126 cases after 8
-minutes at four jobs), so a new draw is first sought against the unit
-benches and a short list of cases, which ``mutants.py seek`` takes as
-``--cases`` beside the arguments of ``make mutants-seek``. Rows 79 to 102
-were sought so against 22 cases that each ran under 30 s on the unchanged
-tree: ``reg_map_w16_o4_l1``, ``registers``, ``interrupt``,
-``bad_root_w16``, ``non_canonical_w16``, ``sweep_w16_o6_l1``,
+longest first, which takes long (one such attempt had finished 8 of 126
+cases after 8 minutes at four jobs). A new draw is therefore first sought
+against the unit benches and a short list of cases, which
+``mutants.py seek`` takes as ``--cases`` beside the arguments of
+``make mutants-seek``. Rows 79 to 102 were sought against 22 cases that
+each ran under 30 s on the unchanged tree: ``reg_map_w16_o4_l1``,
+``registers``, ``interrupt``, ``bad_root_w16``, ``non_canonical_w16``,
+``sweep_w16_o6_l1``,
 ``axi_write_error``, ``axi_read_error``, ``bad_desc``, ``non_canonical``,
 ``fs_o4_w16_l1``, ``fs_o6_w16_l4``, ``fs_coset_o6_w16_l4``,
 ``fs_l0_o6_w16_l2``, ``pw_chunks_w32_o6_l4``, ``coset_mix_w16_l1``,
 ``two_err_reads``, ``two_err_read_write``, ``fse_two_err_col_reads``,
-``dst_overtake_wreorder``, ``fs_bad_root`` and ``mixed_stream``. Every row
-but 83, 95 and 98 was killed there. Row 98 did not compile in the macro
-benches, which alone build its line, and left the table. Its replacement,
-row 103, is killed by ``test-reversal-4``, the first bench that a seek
-would try. Row 83 survived 12 more cases of
-the resident path (``random_w16_o6_l2``, ``random_w64_o5_l4``,
-``ring_wrap``, ``small_rings``, ``pointwise_chain``,
-``append_while_busy``, ``same_dst_order``, ``overlap_in_job``,
-``sweep_w64_o4_l4``, ``reset_traffic``, ``abort`` and
-``disable_in_flight``) and is waived with its reason. Row 95 lies in an
-assertion and has a proof.
+``dst_overtake_wreorder``, ``fs_bad_root`` and ``mixed_stream``. All of
+these rows but 83, 95 and 98 were killed there. Row 95 lies in an
+assertion and has a proof. Row 83 also survived 12 cases of the resident
+path (``random_w16_o6_l2``, ``random_w64_o5_l4``, ``ring_wrap``,
+``small_rings``, ``pointwise_chain``, ``append_while_busy``,
+``same_dst_order``, ``overlap_in_job``, ``sweep_w64_o4_l4``,
+``reset_traffic``, ``abort`` and ``disable_in_flight``) and is waived with
+its reason.
+
+Rows 71 and 98 did not compile and left the table. Row 98 inverted the row
+split of the RAM wrapper's macro branch, which fails to compile in the
+macro builds, the only ones that build that branch. Its replacement, row
+103, is killed by ``test-reversal-4``, the first bench that a seek tries.
+Rows 3 and 33 change the width of a port in the multiplier and leave every
+product unchanged, and only the width check of ``lint-narrow`` fails on
+them.
 
 The last run of ``make mutants MUTANT_JOBS=4`` took the 84 rows of the
-table and the directed row. It killed 79 of them and the directed row,
-proved rows 49 and 95 equivalent, and passed row 29 on its waiver. Row 62
-was not decided, row 64 was found not equivalent (see the gaps below), and
-row 83 had no test in that run, so the target failed. Row 83 has since
-been given ``case:mixed_stream``, which it survives, and its waiver. The
-run took 886 s and 1,686 s of CPU. Rows 3 and 33 change the width of a
-port in the multiplier and leave every product unchanged, and only the
-width check of ``lint-narrow`` fails on them. Rows 71 and 98 did not
-compile and left the table. Row 98 inverted the row split of the RAM
-wrapper's macro branch, which fails to compile in the macro builds, the
-only ones that build that branch.
+table and the directed row, in 886 s (1,686 s of CPU).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outcome
+     - Rows
+   * - killed
+     - 78 rows of the table, and directed row ``d1``
+   * - proved equivalent
+     - 49, 95
+   * - passed on a waiver
+     - 29
+   * - proof not decided
+     - 62
+   * - proof found the designs different
+     - 64
+   * - no test named
+     - 83
+
+The target failed in that run on rows 62, 64 and 83. The table names
+``case:mixed_stream`` for row 83, which it survives, and its waiver stands
+beside that of row 29. Rows 62 and 64 are described in the gaps below.
 
 Long runs
 ---------
@@ -882,7 +907,7 @@ three-pass jobs. The three-pass layout 0 and coset jobs at ``LOG_ONCHIP``
 each, checked element by element against the model). The two cases with
 their script generation took 4 min 30 s of processor time (``make
 test-top`` with ``TOP_CASES`` set to them). Each has two jobs of 2^18
-points, one fewer than ``fs_o10_w32_l4_3p``, which was already in ``make
+points, one fewer than ``fs_o10_w32_l4_3p``, which is also in ``make
 check``.
 
 The targets run in the simulator. With ``LONG_SIM=verilator`` they run on
@@ -948,14 +973,13 @@ higher load, gave the same cycle counts.
      - 10 min 26 s
      - passed, 19 checks
    * - ``test-long-2p24``, unfinished
-     - 430 (N=2 job), then 41 million of the 2^24-point forward job
-       by 02:36 UTC, 3 h 17 min after the run started, which is where it was
-       left
+     - 430 (N=2 job), then 41 million of the 2^24-point forward job when
+       the run was stopped, 3 h 17 min after its start
      - not finished
      - N=2 job passed, no check failed up to that point
    * - ``test-long-2p24-coset-l0-w64``, unfinished
-     - 86,378,426 (inverse), then 18 million of the forward job by 02:36
-       UTC, 2 h 57 min after the run started, which is where it was left
+     - 86,378,426 (inverse), then 18 million of the forward job when the
+       run was stopped, 2 h 57 min after its start
      - not finished
      - inverse job DONE and its six sampled outputs equal to direct
        evaluation, no check failed up to that point
@@ -1049,11 +1073,13 @@ budget counts as a failure.
 
 The references of the reduced top level and of the write DMA hold x
 constants, so their proofs let the netlist take any value where the RTL
-gives x. In the reduced top level the address generator selects a lane's
-twiddle with an index that can pass the end of its one-entry array when
-``LANES`` is 1 (``bnt_agen.sv``, the lane operand select). In the write
-DMA the reference holds x as the unused arm of the store registers' data
-select, and whether that is the only source was not traced.
+gives x. The proof of the reduced top level ran on the routed netlist of an
+earlier revision, in whose RTL the address generator selected a lane's
+twiddle with an index that could pass the end of its one-entry array when
+``LANES`` is 1. The current RTL masks that index (Design review, finding
+A2). In the write DMA the reference holds x as the unused arm of the store
+registers' data select, and whether that is the only source was not
+traced.
 
 ``make gls`` runs the cases of ``dv/tests/cases/gls`` on the routed
 netlist of the reduced top level, and ``make gls-synth`` on its synthesized
@@ -1090,70 +1116,112 @@ which one of them is unknown.
 Gaps
 ----
 
-- The block never holds ``o_axi_rready`` or ``o_axi_bready`` low, so the
-  R and B stall counters are compared only at zero in the top-level
-  cases.
-- ``make test-long-2p24`` and the forward round trip of ``make
-  test-long-2p24-coset-l0-w64`` have not been run to their end, so no
-  2^24-point job at 256 bits and no 2^24-point round trip in layout 0 has
-  passed. Verilator has no speed figure at ``FIELD_W`` 256.
+The checks below are missing or partial. Each is given with its reason.
+
+- The block never holds ``o_axi_rready`` or ``o_axi_bready`` low, so read
+  data and write response stalls are not tested, the R and B stall
+  counters are compared only at zero, and the ``stall rready`` bin is a
+  known miss. The specification allows these stalls but does not require
+  them.
+- No 2^24-point job at ``FIELD_W`` 256 and no 2^24-point round trip in
+  layout 0 has passed. ``make test-long-2p24``, estimated at 5 to 8.5
+  hours in the simulator, and the forward round trip of ``make
+  test-long-2p24-coset-l0-w64`` were stopped after about three hours each
+  (section Long-run results). The Verilator build at ``FIELD_W`` 256 ran
+  out of memory, so Verilator has no speed figure there.
+- The long runs used the RTL of commit ``d5d458b``. They take from
+  minutes to hours each, run outside CI, and have not been repeated on the
+  current RTL. The current RTL differs from it by the sequencer split, the
+  first error reporting, the carry-select adds of the multiplier and the
+  twiddle index mask of one-lane builds.
 - Three-pass jobs at ``LOG_ONCHIP`` 11 and 12 run only in ``make
   test-long-3pass``, outside ``make check``, because the first three-pass
   size is 2^20 points at ``LOG_ONCHIP`` 11 and 2^22 at 12. These cases
-  check six sampled outputs of the main job and, at ``LOG_ONCHIP`` 11,
-  the round trip, not every element.
-  Chunked pointwise jobs have no three-pass case at ``LOG_ONCHIP`` 10 to
-  12.
+  check six sampled outputs of the main job and, at ``LOG_ONCHIP`` 11, the
+  round trip, not every element.
+- Chunked pointwise jobs have no case at the three-pass sizes of
+  ``LOG_ONCHIP`` 10 to 12. No such case has been written.
 - The error cases aim a bus error at one pass by counting the beats that
-  come before it, which assumes that every pass moves every element once.
-- The block issues every data write with AWID 0 and every status write with
-  AWID 1 (seen at the ports), and the write order mode keeps writes of one
-  ID in order, so it cannot apply the data writes of two jobs out of order.
-  By that reasoning the ``*_wreorder`` cases can show a missing wait where
-  it lets a read see old data, but not where it lets the writes of two jobs
-  to one destination pass each other. The write order rules check the rule
-  for shared destinations at the ports, but only ``dst_overtake_wreorder``
-  (two pairs) and ``same_dst_order`` with its variant (one pair) have jobs
-  that the model can give rules to, and only the first holds the earlier
-  job's responses back. In ``make test-top`` its later jobs offered their
-  first writes 7 cycles after the last response to the earlier job's range,
-  which was held back by 2,500 and 3,000 cycles. A copy of the design
-  without the sequencer's check (directed row ``d1``) fails the case with
-  two failed checks.
-- The two-error cases place their rules by the order of batches seen at the
-  ports (rows of 32 elements, column batches of 16 columns, row batches of
-  four rows at ``LOG_ONCHIP`` 6 and 2^8 points), which the specification
-  leaves free. A design that orders them otherwise fails the check that the
-  first response was overtaken, and the rules must then move.
+  come before it, because the memory sees only the ports. The count
+  assumes that every pass moves every element once.
+- The block issues every data write with AWID 0 and every status write
+  with AWID 1 (seen at the ports), and the write order mode keeps writes of
+  one ID in order, so it cannot apply the data writes of two jobs out of
+  order. The ``*_wreorder`` cases can therefore show a missing wait where
+  it lets a read see old data, but not where it lets the writes of two
+  jobs to one destination pass each other. The write order rules check the
+  shared destination rule at the ports instead. Only
+  ``dst_overtake_wreorder`` (two pairs) and ``same_dst_order`` with its
+  variant (one pair) have jobs that the model can give rules to, and only
+  the first holds the earlier job's responses back. In ``make test-top``
+  its later jobs offered their first writes 7 cycles after the last
+  response to the earlier job's range, which was held back by 2,500 and
+  3,000 cycles. A copy of the design without the sequencer's check
+  (directed row ``d1``) fails the case with two failed checks.
+- The two-error cases place their rules by the order of batches seen at
+  the ports (rows of 32 elements, column batches of 16 columns, row
+  batches of four rows at ``LOG_ONCHIP`` 6 and 2^8 points), which the
+  specification leaves free. A design that orders them otherwise fails the
+  check that the first response was overtaken, and the rules must then
+  move.
 - No case has a descriptor fetch with different responses on its two
-  beats.
-- The block never stalls read data, so ``o_axi_rready`` low is not tested.
-- Two deliberate test bugs have neither a kill, a proof nor a waiver. They
-  are listed with their reasons in ``mutants/unresolved.csv``, which
-  ``make mutants`` reports without failing, and in the README's known
-  issues. Row 62 lets the bit-reversal scan take a step
-  after the pass has halted. By reading the RTL no request leaves while it
-  is halted, the halt holds until the pass ends and the scan restarts with
-  the next pass, but its proof (``bitrev_halt``) is not decided. Row 64
-  blocks descriptor fetches at a ring size of 1 instead of 0. By reading,
-  the fetch index and ``RING_HEAD`` are always 0 at either size, so no
-  fetch starts, but its proof (``queue_ring_size``) found the two
-  designs different in frame 19. The trace was not read. The wrapper
-  leaves the sequencer's results and the status write responses free, so
-  it can complete a job that was never fetched and move ``RING_TAIL``,
-  which the block never does, and that may be the cause. No case was
-  written for it. ABC's
-  ``pdr`` on the reduced miter of row 62 was also run by hand for about 8
-  minutes and for 3 minutes after ``&scorr``, and decided nothing.
+  beats, because the testbench memory gives one response to a whole
+  burst.
+- Rows 62 and 64 of the deliberate test bugs have neither a kill, a proof
+  nor a waiver. They are listed with their reasons in
+  ``mutants/unresolved.csv``, which ``make mutants`` reports without
+  failing, and in the known issues of the README. Row 62 lets the
+  bit-reversal scan take a step after the pass has halted. By reading the
+  RTL, no request leaves while the pass is halted, the halt holds until
+  the pass ends and the scan restarts with the next pass, but its proof
+  (``bitrev_halt``) is not decided. ABC's ``pdr`` on the reduced miter of
+  row 62 was also run by hand for about 8 minutes, and for 3 minutes after
+  ``&scorr``, and decided nothing. Row 64 blocks descriptor fetches at a
+  ring size of 1 instead of 0. By reading, the fetch index and
+  ``RING_HEAD`` are always 0 at either size, so no fetch starts, but its
+  proof (``queue_ring_size``) found the two designs different in frame 19.
+  The trace was not read. The wrapper leaves the sequencer's results and
+  the status write responses free, so it can complete a job that was
+  never fetched and move ``RING_TAIL``, which the block does not do, and
+  that may be the cause. No case was written for it.
 - Row 83 is waived by reading the RTL alone. No proof of the sequencer
   with the address generator was attempted.
-- The equivalence proofs start both designs from all-zero registers rather
-  than from any equal state, and run only at the parameters in their
-  table. Rows 49 and 95 are proved on the synthesized view only.
+- The equivalence proofs of the deliberate test bugs start both designs
+  from all-zero registers rather than from any equal state, and run only
+  at the parameters in their table. Rows 49 and 95 are proved on the
+  synthesized view only, so the checks that they weaken are not shown to
+  hold.
 - The draw takes continuation lines of a multi-line assertion as logic
   (row 95 lies in ``tile_request`` of the write DMA), so such a row can
   only be proved equivalent, never killed.
+- The four-step controller has no proof, because the sequencer proofs
+  generate resident jobs only. It is checked by its assertions in every
+  top-level case.
+- The multiplier is proved at 16 bits only, as a chain of proofs joined by
+  algebra that no solver checks. The 256-bit multiplier is checked in
+  simulation.
+- The split of the sequencer into ``bnt_seq`` and ``bnt_seq_resident`` was
+  not proved equal to the single module before it. The equivalence check
+  of the two gave no answer in one mode and, in the others, a difference
+  on registers without reset with an incomplete trace.
+- The gate-level runs are simulated without delays, so they check neither
+  setup nor hold, and their check for unknown values covers the control
+  outputs, not the address and data payloads. The routed netlist of the
+  reduced top level is from an earlier revision, because the current one
+  does not route clean. On the current RTL the cases run on the
+  synthesized netlist (``make gls-synth``).
+- The simulator runs ``bnt_top`` in two states, so an unknown read from a
+  register-file macro model shows as a defined value in the top-level and
+  address generator runs. The RAM wrapper's assertion catches such a read,
+  and ``make test-macros`` checks the unknown value in four states.
 - The unit testbenches are not part of the coverage figures, and the
-  coverage list leaves out the cases of the builds with
-  ``LOG_ONCHIP=12``, the 2^12-point performance cases and the field-corner
-  cases, which add build time and were not measured for coverage.
+  coverage list leaves out the cases of the builds with ``LOG_ONCHIP=12``,
+  the 2^12-point performance cases and the field-corner cases, which add
+  build time and were not measured for coverage. No coverage build defines
+  ``BNT_RAM_MACROS``, so the macro branch of the RAM wrapper has no
+  coverage figure.
+- Toggle coverage is reported for information, with no limit, and was
+  measured once, on one build.
+- Only a subset of the cases runs under Verilator (``make test-verilator``
+  and the coverage list), because a Verilator build of a wide
+  configuration takes tens of minutes (section Simulator speed).
