@@ -169,7 +169,8 @@ multiplied by the Montgomery form of 1 so that every write comes from the
 multiplier. The tables of a 2^12-point job take 4,352 cycles (measured by
 ``make test-twiddle``). Entry ``e`` is placed in bank
 ``{e[2]^e[1], e[2]^e[0]}``. The lanes of an issue group then read distinct
-banks, or the same entry, which is read once and broadcast. A factor table holds one factor per scratchpad address.
+banks, or the same entry, which is read once and broadcast. A factor table
+holds one factor per scratchpad address.
 
 RAMs
 ----

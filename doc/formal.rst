@@ -264,8 +264,9 @@ high)·2^h + low.
 Every carry-propagate add stays in place in the proof of the module that
 holds it, so the proofs above cover the adds at 16 bits. ``mul.prefix``
 and ``mul.adder`` prove them on their own, through their ports, also at the
-stage splits of the 256-bit build. Steps 2 and 4 rest on the Karatsuba identity and on the linearity
-of K, which are algebra and are not checked by a solver. The latencies are
+stage splits of the 256-bit build. Steps 2 and 4 rest on the Karatsuba
+identity and on the linearity of K, which are algebra and are not checked
+by a solver. The latencies are
 literal numbers in the harnesses, and ``mul.product`` checks at elaboration
 that 3 + 2 + 4 is the package's product latency.
 
