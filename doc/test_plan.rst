@@ -662,7 +662,7 @@ and 61, which benches kill, and reported those copies as not equivalent.
      - ``LOG_ONCHIP`` 4, ``FIELD_W`` 16
 
 Rows 49 and 95 change only checks that synthesis does not see (the factor
-stream's ``iss_valid_r`` feeds only simulation checks, and row 95 weakens
+stream's ``issue_valid_r`` feeds only simulation checks, and row 95 weakens
 the ``tile_request`` assertion of the write DMA). Their proofs show that
 the synthesized logic is unchanged, not that the checks still hold.
 
