@@ -122,12 +122,12 @@ module bnt_twiddle
   logic [ENTRY_W-1:0] ladder_dst;
 
   // operand pipeline
-  logic iss_valid_r;
-  opa_sel_e iss_opa_r;
-  opb_sel_e iss_opb_r;
-  logic iss_round_start_r;
-  logic [ENTRY_W-1:0] iss_src_r;
-  product_tag_t iss_tag_r;
+  logic issue_valid_r;
+  opa_sel_e issue_opa_r;
+  opb_sel_e issue_opb_r;
+  logic issue_round_start_r;
+  logic [ENTRY_W-1:0] issue_src_r;
+  product_tag_t issue_tag_r;
   logic p1_valid_r;
   opa_sel_e p1_opa_r;
   opb_sel_e p1_opb_r;
@@ -148,7 +148,7 @@ module bnt_twiddle
   logic [FIELD_W-1:0] product;
   product_tag_t product_tag;
 
-  // the power that the current round multiplies by, and the square for the next round
+  // round power and next square
   logic [FIELD_W-1:0] power_r;
   logic [FIELD_W-1:0] next_power_r;
 
@@ -164,7 +164,7 @@ module bnt_twiddle
   stream_tag_t stream_issue_tag;
   logic [FIELD_W-1:0] stream_operand_a;
   logic [FIELD_W-1:0] stream_operand_b;
-  logic iss_stream_r;
+  logic issue_stream_r;
   logic p1_stream_r;
   logic p2_stream_r;
 
@@ -173,7 +173,7 @@ module bnt_twiddle
   assign round_ready = since_round_r == GAP_W'(TW_DEP_GAP);
   assign top_bit = ENTRY_W'(1'b1) << top_r;
   assign factor_base = req_r.factor_in_stage ? STAGE_FACTOR_BASE : '0;
-  // a request with a stream takes its start there, so its factor table starts from one
+  // A streamed request applies its start in the stream, and its factor table starts from one.
   assign factor_opa = req_r.stream_en ? OPA_ONE : OPA_START;
   assign range_bad = above_r || hi_gt_r || (hi_eq_r && lo_ge_r);
   assign stream_start = state_r == TW_DONE && req_r.stream_en && !bad_r && !i_cancel;
@@ -420,7 +420,7 @@ module bnt_twiddle
       bad_r <= 1'b0;
       since_issue_r <= GAP_W'(TW_DEP_GAP);
       since_round_r <= GAP_W'(TW_DEP_GAP);
-      iss_valid_r <= 1'b0;
+      issue_valid_r <= 1'b0;
       p1_valid_r <= 1'b0;
       p2_valid_r <= 1'b0;
       mul_valid_r <= 1'b0;
@@ -432,9 +432,9 @@ module bnt_twiddle
       else if (!issue_ready) since_issue_r <= since_issue_r + 1'b1;
       if (round_start) since_round_r <= '0;
       else if (!round_ready) since_round_r <= since_round_r + 1'b1;
-      iss_valid_r <= issue;
-      p1_valid_r  <= iss_valid_r;
-      p2_valid_r  <= p1_valid_r;
+      issue_valid_r <= issue;
+      p1_valid_r <= issue_valid_r;
+      p2_valid_r <= p1_valid_r;
       mul_valid_r <= p2_valid_r;
     end
   end
@@ -473,18 +473,18 @@ module bnt_twiddle
 
   // issue, table read, operands
   always_ff @(posedge i_clk) begin
-    iss_opa_r <= issue_opa;
-    iss_opb_r <= issue_opb;
-    iss_round_start_r <= round_start;
-    iss_src_r <= issue_src;
-    iss_tag_r <= issue_tag;
-    iss_stream_r <= state_r == TW_STREAM;
-    p1_stream_r <= iss_stream_r;
+    issue_opa_r <= issue_opa;
+    issue_opb_r <= issue_opb;
+    issue_round_start_r <= round_start;
+    issue_src_r <= issue_src;
+    issue_tag_r <= issue_tag;
+    issue_stream_r <= state_r == TW_STREAM;
+    p1_stream_r <= issue_stream_r;
     p2_stream_r <= p1_stream_r;
-    p1_opa_r <= iss_opa_r;
-    p1_opb_r <= iss_opb_r;
-    p1_round_start_r <= iss_round_start_r;
-    p1_tag_r <= iss_tag_r;
+    p1_opa_r <= issue_opa_r;
+    p1_opb_r <= issue_opb_r;
+    p1_round_start_r <= issue_round_start_r;
+    p1_tag_r <= issue_tag_r;
     p2_opa_r <= p1_opa_r;
     p2_opb_r <= p1_opb_r;
     p2_tag_r <= p1_tag_r;
@@ -571,9 +571,9 @@ module bnt_twiddle
       .i_dwr_buf  (i_dwr_buf),
       .i_dwr_addr (i_dwr_addr),
       .i_dwr_data (i_dwr_data),
-      .i_brd_valid(iss_valid_r && iss_opa_r == OPA_TABLE),
-      .i_brd_buf  (iss_tag_r.buf_sel),
-      .i_brd_addr (iss_src_r),
+      .i_brd_valid(issue_valid_r && issue_opa_r == OPA_TABLE),
+      .i_brd_buf  (issue_tag_r.buf_sel),
+      .i_brd_addr (issue_src_r),
       .o_brd_data (table_data),
       .i_bwr_valid(product_valid && product_tag.write),
       .i_bwr_buf  (product_tag.buf_sel),
@@ -588,6 +588,7 @@ module bnt_twiddle
   assign o_factor_ready = stream_ready;
 
 `ifndef SYNTHESIS
+  // open request and entries awaiting their product
   logic outstanding_r;
   logic [1:0][(1<<LOG_ONCHIP)-1:0] pending_r;
 
@@ -675,8 +676,8 @@ module bnt_twiddle
 
   a_read_after_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      iss_valid_r && iss_opa_r == OPA_TABLE |-> !pending_r[iss_tag_r.buf_sel][iss_src_r])
-  else $error("entry %0d read before its product is written", iss_src_r);
+      issue_valid_r && issue_opa_r == OPA_TABLE |-> !pending_r[issue_tag_r.buf_sel][issue_src_r])
+  else $error("entry %0d read before its product is written", issue_src_r);
 `endif
 
 endmodule

@@ -2,6 +2,7 @@ package bnt_twiddle_pkg;
 
   import bnt_pkg::*;
 
+  // table build states
   typedef enum logic [3:0] {
     TW_IDLE,
     TW_COMPARE,

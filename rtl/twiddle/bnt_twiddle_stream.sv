@@ -46,7 +46,7 @@ module bnt_twiddle_stream
   localparam int unsigned GAP_W = $clog2(TW_DEP_GAP + 1);
   localparam int unsigned BATCH_W = MAX_LOG_N_LIMIT;
   localparam int unsigned TRANSFORMS = 1 << TILE_LOG_W;
-  // coset set-up: the eight column starts, then three squares of the generator
+  // coset set-up issues the eight column starts and three squares of the generator
   localparam int unsigned COSET_ISSUES = TRANSFORMS + TILE_LOG_W;
   localparam logic [FIELD_W-1:0] MONT_ONE = FIELD_W'(r_mod_p(MODULUS, FIELD_W));
 
@@ -106,12 +106,12 @@ module bnt_twiddle_stream
   logic [POWER_ADDR_W-1:0] power_raddr;
 
   // operand pipeline, aligned with the table read
-  logic iss_valid_r;
-  stream_opa_e iss_sel_a_r;
-  stream_opb_e iss_sel_b_r;
-  logic iss_power_read_r;
-  logic [POWER_ADDR_W-1:0] iss_power_raddr_r;
-  stream_tag_t iss_tag_r;
+  logic issue_valid_r;
+  stream_opa_e issue_sel_a_r;
+  stream_opb_e issue_sel_b_r;
+  logic issue_power_read_r;
+  logic [POWER_ADDR_W-1:0] issue_power_raddr_r;
+  stream_tag_t issue_tag_r;
   stream_opa_e p1_sel_a_r;
   stream_opb_e p1_sel_b_r;
   stream_opa_e p2_sel_a_r;
@@ -333,14 +333,14 @@ module bnt_twiddle_stream
       state_r <= STREAM_IDLE;
       since_issue_r <= GAP_W'(TW_DEP_GAP);
       since_round_r <= GAP_W'(TW_DEP_GAP);
-      iss_valid_r <= 1'b0;
+      issue_valid_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
       if (o_issue) since_issue_r <= '0;
       else if (!issue_ready) since_issue_r <= since_issue_r + 1'b1;
       if (round_start) since_round_r <= '0;
       else if (since_round_r != GAP_W'(TW_DEP_GAP)) since_round_r <= since_round_r + 1'b1;
-      iss_valid_r <= o_issue;
+      issue_valid_r <= o_issue;
     end
   end
 
@@ -358,18 +358,19 @@ module bnt_twiddle_stream
 
   // operands
   always_ff @(posedge i_clk) begin
-    iss_sel_a_r <= sel_a;
-    iss_sel_b_r <= sel_b;
-    iss_power_read_r <= o_issue && power_read;
-    iss_power_raddr_r <= power_raddr;
-    iss_tag_r <= o_issue_tag;
-    p1_sel_a_r <= iss_sel_a_r;
-    p1_sel_b_r <= iss_sel_b_r;
+    issue_sel_a_r <= sel_a;
+    issue_sel_b_r <= sel_b;
+    issue_power_read_r <= o_issue && power_read;
+    issue_power_raddr_r <= power_raddr;
+    issue_tag_r <= o_issue_tag;
+    p1_sel_a_r <= issue_sel_a_r;
+    p1_sel_b_r <= issue_sel_b_r;
     p2_sel_a_r <= p1_sel_a_r;
     p2_sel_b_r <= p1_sel_b_r;
     power_data_r <= power_rdata;
   end
 
+  // step and start registers
   always_ff @(posedge i_clk) begin
     if (state_r == STREAM_IDLE && i_start) step_r <= i_coset ? i_coset_step : i_root;
     else if (reload_root) step_r <= i_root;
@@ -390,8 +391,8 @@ module bnt_twiddle_stream
       .i_we   (i_product_valid && i_product_tag.power_write),
       .i_waddr(i_product_tag.power_addr),
       .i_wdata(i_product),
-      .i_re   (iss_power_read_r),
-      .i_raddr(iss_power_raddr_r),
+      .i_re   (issue_power_read_r),
+      .i_raddr(issue_power_raddr_r),
       .o_rdata(power_rdata)
   );
 
@@ -416,6 +417,7 @@ module bnt_twiddle_stream
   assign o_busy = state_r != STREAM_IDLE;
 
 `ifndef SYNTHESIS
+  // results still in the multiplier
   logic [(1<<POWER_ADDR_W)-1:0] power_pending_r;
   logic step_pending_r;
   logic start_pending_r;
@@ -426,13 +428,13 @@ module bnt_twiddle_stream
       step_pending_r  <= 1'b0;
       start_pending_r <= 1'b0;
     end else begin
-      if (iss_valid_r && iss_tag_r.power_write) power_pending_r[iss_tag_r.power_addr] <= 1'b1;
+      if (issue_valid_r && issue_tag_r.power_write) power_pending_r[issue_tag_r.power_addr] <= 1'b1;
       if (i_product_valid && i_product_tag.power_write) begin
         power_pending_r[i_product_tag.power_addr] <= 1'b0;
       end
-      if (iss_valid_r && iss_tag_r.step_capture) step_pending_r <= 1'b1;
+      if (issue_valid_r && issue_tag_r.step_capture) step_pending_r <= 1'b1;
       else if (i_product_valid && i_product_tag.step_capture) step_pending_r <= 1'b0;
-      if (iss_valid_r && iss_tag_r.start_capture) start_pending_r <= 1'b1;
+      if (issue_valid_r && issue_tag_r.start_capture) start_pending_r <= 1'b1;
       else if (i_product_valid && i_product_tag.start_capture) start_pending_r <= 1'b0;
     end
   end
@@ -443,17 +445,17 @@ module bnt_twiddle_stream
 
   a_power_read_after_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      iss_power_read_r |-> !power_pending_r[iss_power_raddr_r])
-  else $error("power %0d read before its product is written", iss_power_raddr_r);
+      issue_power_read_r |-> !power_pending_r[issue_power_raddr_r])
+  else $error("power %0d read before its product is written", issue_power_raddr_r);
 
   a_step_read_after_capture :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      iss_valid_r && (iss_sel_a_r == SA_STEP || iss_sel_b_r == SB_STEP) |-> !step_pending_r)
+      issue_valid_r && (issue_sel_a_r == SA_STEP || issue_sel_b_r == SB_STEP) |-> !step_pending_r)
   else $error("step register read before its product returns");
 
   a_start_read_after_capture :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      iss_valid_r && iss_sel_a_r == SA_START |-> !start_pending_r)
+      issue_valid_r && issue_sel_a_r == SA_START |-> !start_pending_r)
   else $error("start register read before its product returns");
 
   a_root_reload :
@@ -463,7 +465,7 @@ module bnt_twiddle_stream
 
   a_ready_drained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_factor_ready |-> !iss_valid_r && power_pending_r == '0 && !step_pending_r &&
+      o_factor_ready |-> !issue_valid_r && power_pending_r == '0 && !step_pending_r &&
       !start_pending_r)
   else $error("batch table offered with products in flight");
 
