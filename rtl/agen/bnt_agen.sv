@@ -6,37 +6,49 @@ module bnt_agen
     parameter  int unsigned FIELD_W    = 256,
     localparam int unsigned LANE_TAG_W = 2 * LOG_ONCHIP + 1
 ) (
-    input  logic                                     i_clk,
-    input  logic                                     i_rst_n,
-    input  logic                                     i_cmp_valid,
-    input  cmp_req_t                                 i_cmp,
-    output logic                                     o_cmp_ready,
-    output logic                                     o_cmp_done,
-    output logic                                     o_cmp_buf,
-    output logic       [2*LANES-1:0]                 o_crd_valid,
-    output logic       [2*LANES-1:0][LOG_ONCHIP-1:0] o_crd_addr,
-    input  logic       [2*LANES-1:0][   FIELD_W-1:0] i_crd_data,
-    output logic       [2*LANES-1:0]                 o_cwr_valid,
-    output logic       [2*LANES-1:0][LOG_ONCHIP-1:0] o_cwr_addr,
-    output logic       [2*LANES-1:0][   FIELD_W-1:0] o_cwr_data,
-    output logic       [  LANES-1:0]                 o_twr_valid,
-    output logic                                     o_twr_buf,
-    output logic       [  LANES-1:0][LOG_ONCHIP-1:0] o_twr_addr,
-    input  logic       [  LANES-1:0][   FIELD_W-1:0] i_twr_data,
-    output logic       [  LANES-1:0]                 o_lane_valid,
-    output lane_mode_e                               o_lane_mode,
-    output logic       [  LANES-1:0][   FIELD_W-1:0] o_lane_a,
-    output logic       [  LANES-1:0][   FIELD_W-1:0] o_lane_b,
-    output logic       [  LANES-1:0][   FIELD_W-1:0] o_lane_w,
-    output logic       [  LANES-1:0][LANE_TAG_W-1:0] o_lane_tag,
-    input  logic       [  LANES-1:0]                 i_lane_valid,
-    input  logic       [  LANES-1:0][   FIELD_W-1:0] i_lane_a,
-    input  logic       [  LANES-1:0][   FIELD_W-1:0] i_lane_b,
-    input  logic       [  LANES-1:0][LANE_TAG_W-1:0] i_lane_tag,
-    output logic       [        2:0]                 o_lane_ops,
-    output logic       [        2:0]                 o_scale_ops,
-    input  logic                                     i_factor_ready,
-    output logic                                     o_factor_used
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // compute requests
+    input  logic     i_cmp_valid,
+    input  cmp_req_t i_cmp,
+    output logic     o_cmp_ready,
+    output logic     o_cmp_done,
+    output logic     o_cmp_buf,
+
+    // scratchpad
+    output logic [2*LANES-1:0]                 o_crd_valid,
+    output logic [2*LANES-1:0][LOG_ONCHIP-1:0] o_crd_addr,
+    input  logic [2*LANES-1:0][   FIELD_W-1:0] i_crd_data,
+    output logic [2*LANES-1:0]                 o_cwr_valid,
+    output logic [2*LANES-1:0][LOG_ONCHIP-1:0] o_cwr_addr,
+    output logic [2*LANES-1:0][   FIELD_W-1:0] o_cwr_data,
+
+    // twiddle reads
+    output logic [LANES-1:0]                 o_twr_valid,
+    output logic                             o_twr_buf,
+    output logic [LANES-1:0][LOG_ONCHIP-1:0] o_twr_addr,
+    input  logic [LANES-1:0][   FIELD_W-1:0] i_twr_data,
+
+    // lanes
+    output logic       [LANES-1:0]                 o_lane_valid,
+    output lane_mode_e                             o_lane_mode,
+    output logic       [LANES-1:0][   FIELD_W-1:0] o_lane_a,
+    output logic       [LANES-1:0][   FIELD_W-1:0] o_lane_b,
+    output logic       [LANES-1:0][   FIELD_W-1:0] o_lane_w,
+    output logic       [LANES-1:0][LANE_TAG_W-1:0] o_lane_tag,
+    input  logic       [LANES-1:0]                 i_lane_valid,
+    input  logic       [LANES-1:0][   FIELD_W-1:0] i_lane_a,
+    input  logic       [LANES-1:0][   FIELD_W-1:0] i_lane_b,
+    input  logic       [LANES-1:0][LANE_TAG_W-1:0] i_lane_tag,
+
+    // operation counts
+    output logic [2:0] o_lane_ops,
+    output logic [2:0] o_scale_ops,
+
+    // factor table handshake
+    input  logic i_factor_ready,
+    output logic o_factor_used
 );
 
   localparam int unsigned ADDR_W = LOG_ONCHIP;
@@ -93,7 +105,7 @@ module bnt_agen
   } issued_t;
 
   // verilator lint_off UNUSEDSIGNAL
-  // coset_pre, pre_scale, the stages, post_scale, coset_post
+  // passes run as coset_pre, pre_scale, the stages, post_scale and coset_post
   function automatic logic [PASS_W-1:0] pass_count(input cmp_req_t req);
     return PASS_W'(req.coset_pre) + PASS_W'(req.pre_scale) + PASS_W'(req.post_scale) +
         PASS_W'(req.coset_post) + (req.skip_stages ? PASS_W'(1'b0) : PASS_W'(req.log_m));
@@ -241,7 +253,7 @@ module bnt_agen
   layout_t gen_layout_r;
   logic [ADDR_W-1:0] gen_prev_mask_r;
   logic gen_has_prev_r;
-  logic cand_load;
+  logic candidate_load;
   group_t gen_group;
 
   always_comb begin
@@ -286,7 +298,7 @@ module bnt_agen
       gen_pass_r <= '0;
       gen_group_r <= '0;
       gen_has_prev_r <= 1'b0;
-    end else if (gen_active_r && cand_load) begin
+    end else if (gen_active_r && candidate_load) begin
       if (gen_group_r != gen_layout_r.last_group) begin
         gen_group_r <= gen_group_r + ADDR_W'(1'b1);
       end else begin
@@ -301,7 +313,7 @@ module bnt_agen
   always_ff @(posedge i_clk) begin
     if (accept) begin
       gen_layout_r <= layout_of(i_cmp, '0);
-    end else if (gen_active_r && cand_load && gen_group_r == gen_layout_r.last_group) begin
+    end else if (gen_active_r && candidate_load && gen_group_r == gen_layout_r.last_group) begin
       gen_layout_r <= layout_of(req_r, gen_pass_r + PASS_W'(1'b1));
       gen_prev_mask_r <= gen_layout_r.mask;
     end
@@ -342,33 +354,33 @@ module bnt_agen
   end
 
   // candidate group, issued once the groups that produce its inputs have retired
-  logic   cand_valid_r;
-  group_t cand_r;
+  logic   candidate_valid_r;
+  group_t candidate_r;
   logic   dep_ready;
   logic   factor_ok;
   logic   factor_spent_r;
   logic   issue;
 
-  assign dep_ready = !cand_r.has_dep || retire_pass_r == cand_r.pass ||
-      (retire_pass_r == cand_r.pass - PASS_W'(1'b1) && retire_group_r > cand_r.dep);
-  assign factor_ok = !cand_r.factor_wait || (i_factor_ready && !factor_spent_r);
-  assign issue = cand_valid_r && dep_ready && factor_ok;
-  assign cand_load = !cand_valid_r || issue;
+  assign dep_ready = !candidate_r.has_dep || retire_pass_r == candidate_r.pass ||
+      (retire_pass_r == candidate_r.pass - PASS_W'(1'b1) && retire_group_r > candidate_r.dep);
+  assign factor_ok = !candidate_r.factor_wait || (i_factor_ready && !factor_spent_r);
+  assign issue = candidate_valid_r && dep_ready && factor_ok;
+  assign candidate_load = !candidate_valid_r || issue;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) cand_valid_r <= 1'b0;
-    else if (cand_load) cand_valid_r <= gen_active_r && !accept;
+    if (!i_rst_n) candidate_valid_r <= 1'b0;
+    else if (candidate_load) candidate_valid_r <= gen_active_r && !accept;
   end
 
   always_ff @(posedge i_clk) begin
-    if (cand_load) cand_r <= gen_group;
+    if (candidate_load) candidate_r <= gen_group;
   end
 
   // factor table handshake, released once the last read of the pass has its data
   logic factor_last_issue;
   logic [TW_RD_LATENCY+1:0] factor_release_r;
 
-  assign factor_last_issue = issue && cand_r.factor_wait && cand_r.ends_pass;
+  assign factor_last_issue = issue && candidate_r.factor_wait && candidate_r.ends_pass;
   assign o_factor_used = factor_release_r[TW_RD_LATENCY+1];
 
   always_ff @(posedge i_clk) begin
@@ -392,16 +404,16 @@ module bnt_agen
 
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      crd_valid_nxt[2*lane] = issue && cand_r.lane_on[lane];
-      crd_valid_nxt[2*lane+1] = issue && cand_r.lane_on[lane] && !cand_r.scale;
-      twr_valid_nxt[lane] = issue && cand_r.twiddle_read[lane];
+      crd_valid_nxt[2*lane] = issue && candidate_r.lane_on[lane];
+      crd_valid_nxt[2*lane+1] = issue && candidate_r.lane_on[lane] && !candidate_r.scale;
+      twr_valid_nxt[lane] = issue && candidate_r.twiddle_read[lane];
     end
-    issued_nxt.scale = cand_r.scale;
-    issued_nxt.use_const = cand_r.scale && !cand_r.coset && !req_r.scale_table;
-    lane_on_nxt = issue ? cand_r.lane_on : '0;
-    issued_nxt.addr_a = cand_r.addr_a;
-    issued_nxt.addr_b = cand_r.addr_b;
-    issued_nxt.twiddle_source = cand_r.twiddle_source;
+    issued_nxt.scale = candidate_r.scale;
+    issued_nxt.use_const = candidate_r.scale && !candidate_r.coset && !req_r.scale_table;
+    lane_on_nxt = issue ? candidate_r.lane_on : '0;
+    issued_nxt.addr_a = candidate_r.addr_a;
+    issued_nxt.addr_b = candidate_r.addr_b;
+    issued_nxt.twiddle_source = candidate_r.twiddle_source;
   end
 
   logic [SPAD_RD_LATENCY:0][LANES-1:0] lane_on_r;
@@ -424,18 +436,19 @@ module bnt_agen
 
   always_ff @(posedge i_clk) begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      o_crd_addr[2*lane]   <= cand_r.addr_a[lane];
-      o_crd_addr[2*lane+1] <= cand_r.addr_b[lane];
+      o_crd_addr[2*lane]   <= candidate_r.addr_a[lane];
+      o_crd_addr[2*lane+1] <= candidate_r.addr_b[lane];
     end
-    o_twr_addr <= cand_r.twiddle_addr;
-    o_twr_buf  <= cand_r.scale && !cand_r.coset ? req_r.factor_buf : req_r.stage_buf;
+    o_twr_addr <= candidate_r.twiddle_addr;
+    o_twr_buf  <= candidate_r.scale && !candidate_r.coset ? req_r.factor_buf : req_r.stage_buf;
   end
 
   // lane-side control waits out the read latency
   always_ff @(posedge i_clk) begin
     issued_r[0] <= issued_nxt;
-    for (int unsigned stage = 1; stage <= SPAD_RD_LATENCY; stage++)
-    issued_r[stage] <= issued_r[stage-1];
+    for (int unsigned stage = 1; stage <= SPAD_RD_LATENCY; stage++) begin
+      issued_r[stage] <= issued_r[stage-1];
+    end
   end
 
   // lane inputs, straight from the read data
