@@ -46,9 +46,9 @@ module bnt_fifo #(
   assign o_empty = (count_r == '0);
   assign o_full  = (count_r == COUNT_W'(DEPTH));
 
-  no_overflow :
+  a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> !o_full || i_pop);
-  no_underflow :
+  a_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> !o_empty);
 
 endmodule

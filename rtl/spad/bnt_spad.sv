@@ -3,8 +3,10 @@ module bnt_spad #(
     parameter int unsigned LOG_ONCHIP = 12,
     parameter int unsigned FIELD_W = 256
 ) (
-    input  logic                               i_clk,
-    input  logic                               i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // compute ports
     input  logic                               i_cmp_buf,
     input  logic [2*LANES-1:0]                 i_crd_valid,
     input  logic [2*LANES-1:0][LOG_ONCHIP-1:0] i_crd_addr,
@@ -12,14 +14,16 @@ module bnt_spad #(
     input  logic [2*LANES-1:0]                 i_cwr_valid,
     input  logic [2*LANES-1:0][LOG_ONCHIP-1:0] i_cwr_addr,
     input  logic [2*LANES-1:0][   FIELD_W-1:0] i_cwr_data,
-    input  logic                               i_dwr_valid,
-    input  logic                               i_dwr_buf,
-    input  logic [        1:0][LOG_ONCHIP-1:0] i_dwr_addr,
-    input  logic [        1:0][   FIELD_W-1:0] i_dwr_data,
-    input  logic                               i_drd_valid,
-    input  logic                               i_drd_buf,
-    input  logic [        1:0][LOG_ONCHIP-1:0] i_drd_addr,
-    output logic [        1:0][   FIELD_W-1:0] o_drd_data
+
+    // dma ports
+    input  logic                       i_dwr_valid,
+    input  logic                       i_dwr_buf,
+    input  logic [1:0][LOG_ONCHIP-1:0] i_dwr_addr,
+    input  logic [1:0][   FIELD_W-1:0] i_dwr_data,
+    input  logic                       i_drd_valid,
+    input  logic                       i_drd_buf,
+    input  logic [1:0][LOG_ONCHIP-1:0] i_drd_addr,
+    output logic [1:0][   FIELD_W-1:0] o_drd_data
 );
 
   localparam int unsigned BUFFERS = 2;
@@ -64,7 +68,8 @@ module bnt_spad #(
     end
   end
 
-  // bank request crossbars, at most one port hits a bank
+  // bank request crossbars
+  // Requests are ORed into each bank without a priority because at most one port hits a bank.
   logic [BUFFERS-1:0][BANKS-1:0] bank_re;
   logic [BUFFERS-1:0][BANKS-1:0][ROW_W-1:0] bank_raddr;
   logic [BUFFERS-1:0][BANKS-1:0] bank_we;
@@ -172,12 +177,16 @@ module bnt_spad #(
   a_cwr_banks_distinct :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) banks_distinct(i_cwr_valid, cwr_bank));
   a_drd_banks_distinct :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drd_valid |-> drd_bank[0] != drd_bank[1]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_drd_valid |-> drd_bank[0] != drd_bank[1]);
   a_dwr_banks_distinct :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dwr_valid |-> dwr_bank[0] != dwr_bank[1]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_dwr_valid |-> dwr_bank[0] != dwr_bank[1]);
   a_read_side_shared :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(cmp_reads && i_drd_valid && i_drd_buf == i_cmp_buf));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(cmp_reads && i_drd_valid && i_drd_buf == i_cmp_buf));
   a_write_side_shared :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(cmp_writes && i_dwr_valid && i_dwr_buf == i_cmp_buf));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(cmp_writes && i_dwr_valid && i_dwr_buf == i_cmp_buf));
 
 endmodule
