@@ -1,18 +1,18 @@
 module bnt_ram_1r1w #(
-    parameter int unsigned WIDTH = 32,
-    parameter int unsigned DEPTH = 64
+    parameter  int unsigned WIDTH  = 32,
+    parameter  int unsigned DEPTH  = 64,
+    localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  logic                     i_we,
-    input  logic [$clog2(DEPTH)-1:0] i_waddr,
-    input  logic [        WIDTH-1:0] i_wdata,
-    input  logic                     i_re,
-    input  logic [$clog2(DEPTH)-1:0] i_raddr,
-    output logic [        WIDTH-1:0] o_rdata
+    input  logic              i_clk,
+    input  logic              i_rst_n,
+    input  logic              i_we,
+    input  logic [ADDR_W-1:0] i_waddr,
+    input  logic [ WIDTH-1:0] i_wdata,
+    input  logic              i_re,
+    input  logic [ADDR_W-1:0] i_raddr,
+    output logic [ WIDTH-1:0] o_rdata
 );
 
-  localparam int unsigned ADDR_W = $clog2(DEPTH);
   localparam int unsigned MACRO_MIN_BITS = 4096;
 
   // simulation maps to the macro models when BNT_RAM_MACROS is defined

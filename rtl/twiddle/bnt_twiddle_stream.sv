@@ -370,7 +370,6 @@ module bnt_twiddle_stream
     power_data_r <= power_rdata;
   end
 
-  // step and start registers
   always_ff @(posedge i_clk) begin
     if (state_r == STREAM_IDLE && i_start) step_r <= i_coset ? i_coset_step : i_root;
     else if (reload_root) step_r <= i_root;
