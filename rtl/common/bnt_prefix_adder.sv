@@ -10,7 +10,7 @@ module bnt_prefix_adder #(
 
   localparam int LEVELS = WIDTH > 1 ? $clog2(WIDTH) : 1;
 
-  // kogge-stone carries, written out because synthesis otherwise builds a ripple chain here
+  // kogge-stone carries are written out because synthesis otherwise builds a ripple chain.
   logic [LEVELS:0][WIDTH-1:0] generate_level;
   logic [LEVELS-1:0][WIDTH-1:0] propagate_level;
   logic [WIDTH-1:0] half_sum;

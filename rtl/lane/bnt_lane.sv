@@ -36,8 +36,7 @@ module bnt_lane
     );
   end
 
-  // Inputs are registered first, because the operands arrive straight from the
-  // scratchpad read ports late in the cycle.
+  // register the inputs first because the operands arrive late from the scratchpad reads.
   logic valid_r;
   lane_mode_e mode_r;
   logic [FIELD_W-1:0] a_r;
@@ -109,7 +108,7 @@ module bnt_lane
       .o_data(pre_delay_out)
   );
 
-  // multiplier operands by mode, the other result rides in the tag
+  // multiplier operands by mode
   logic [  FIELD_W-1:0] mul_x;
   logic [  FIELD_W-1:0] mul_carry;
   logic [MUL_TAG_W-1:0] mul_tag_in;
@@ -137,6 +136,7 @@ module bnt_lane
     endcase
   end
 
+  // the operand that skips the multiplier rides in its tag
   assign mul_tag_in = {pre_mode, mul_carry, pre_tag};
 
   bnt_mont_mul #(

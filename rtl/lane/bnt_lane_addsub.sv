@@ -25,8 +25,8 @@ module bnt_lane_addsub #(
     $error("bnt_lane_addsub needs two bits a stage, FIELD_W %0d has %0d stages", FIELD_W, STAGES);
   end
 
-  // One chunk of each add per stage. The operands travel shifted up by one bit, so a
-  // chunk also sees the bit below it, which its carry-save row needs.
+  // one chunk of each add per stage. the operands travel shifted up by one bit to give every
+  // chunk the bit below it, which its carry-save row needs.
   for (genvar stage = 0; stage < STAGES; stage++) begin : g_stage
     localparam int unsigned LOW = stage * FIELD_W / STAGES;
     localparam int unsigned HIGH = (stage + 1) * FIELD_W / STAGES;
@@ -46,8 +46,8 @@ module bnt_lane_addsub #(
       assign carry = g_stage[stage-1].carry_r;
     end
 
-    // x + y - P and x - y + P as carry-save rows. The carry rows drop their top bit,
-    // which is zero for operands below 2^(FIELD_W-1).
+    // x + y - P and x - y + P as carry-save rows. the carry rows drop their top bit, which
+    // is zero for operands below 2^(FIELD_W-1).
     logic [SPAN:0] x_part;
     logic [SPAN:0] y_part;
     logic [SPAN:0] y_inv_part;
@@ -112,8 +112,8 @@ module bnt_lane_addsub #(
     end
   end
 
-  // The correction has a stage of its own, because the last carries fan out to every
-  // bit of both selects.
+  // the correction is registered in a separate stage because the last carries fan out to
+  // every bit of both selects.
   logic [ADDERS-1:0][FIELD_W-1:0] result;
   logic [ADDERS-1:0] carry_out;
   logic sum_ge_p;

@@ -66,8 +66,7 @@ module bnt_mont_mul
       .o_data(o_tag)
   );
 
-  // Operands are registered first, so the half sums of the first split get a
-  // whole stage instead of what is left after the input delay.
+  // register the operands first to give the half sums of the first split a whole stage.
   always_ff @(posedge i_clk) begin
     a_r <= i_a;
     b_r <= i_b;
@@ -94,7 +93,7 @@ module bnt_mont_mul
       .o_m         (m)
   );
 
-  // align ma with mb, of ma_lo only the rounding columns are needed
+  // align ma with mb, rounding columns of ma_lo only
   bnt_mul_delay #(
       .WIDTH(ROUND),
       .DEPTH(LOW_LATENCY)

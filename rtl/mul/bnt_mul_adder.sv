@@ -12,10 +12,9 @@ module bnt_mul_adder
     output logic             o_carry
 );
 
-  // The first chunk is one block, added directly. Each later chunk is a carry-select add whose
-  // block sums for both carries are registered a stage ahead, so its own stage only selects.
-  // Synthesis built a whole 64-bit chunk as one ripple chain, also when it was written as a
-  // carry-select add in one stage, and the register keeps the block adds apart.
+  // register the block sums of each later chunk for both carries a stage ahead, leaving only
+  // the select in the chunk stage. synthesis built a 64-bit chunk as one ripple chain even
+  // when it was written as a one-stage carry-select add.
   localparam int unsigned BLOCK = 16;
   localparam int unsigned FIRST = STAGES == 1 ? WIDTH :
       WIDTH - (STAGES - 1) < BLOCK ? WIDTH - (STAGES - 1) : BLOCK;
@@ -89,7 +88,7 @@ module bnt_mul_adder
       carry_r <= chunk_carry;
     end
 
-    // operands above this chunk, and the block sums of the next chunk for both carries
+    // block sums of the next chunk
     if (stage + 1 < STAGES) begin : g_ahead
       localparam int unsigned NEXT_HI = chunk_hi(stage + 1);
       localparam int unsigned NEXT_SPAN = NEXT_HI - HI;

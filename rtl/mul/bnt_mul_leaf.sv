@@ -28,7 +28,7 @@ module bnt_mul_leaf
       .o_carry(carry)
   );
 
-  // the product fits in 2 * OP_W bits, so the top carry is always clear
+  // final add, carry out always clear
   bnt_mul_adder #(
       .WIDTH (2 * OP_W),
       .STAGES(mul_add_stages(2 * OP_W, MUL_LEAF_ADD_W))

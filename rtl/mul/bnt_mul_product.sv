@@ -84,8 +84,8 @@ module bnt_mul_product
     );
   end
 
-  // Every leaf enters the sum once per term of its karatsuba weight. Subtracted terms
-  // are complemented here and their +1 and sign extension come in through ROW_CONST.
+  // a leaf enters the sum once per term of its karatsuba weight. subtracted terms are
+  // complemented here, and ROW_CONST carries their +1 and sign extension.
   for (genvar leaf = 0; leaf < MUL_LEAVES; leaf++) begin : g_row_leaf
     for (genvar term = 0; term < MUL_TERMS; term++) begin : g_row_term
       if (mul_term_valid(leaf, term)) begin : g_row
@@ -115,7 +115,7 @@ module bnt_mul_product
       .o_carry(carry)
   );
 
-  // low half first, the high half takes its carry
+  // low half, then high half
   bnt_mul_adder #(
       .WIDTH(FIELD_W)
   ) u_adder_lo (

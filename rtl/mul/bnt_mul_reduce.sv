@@ -40,9 +40,9 @@ module bnt_mul_reduce
 
   assign m_inverse = ~i_m;
 
-  // Only the top ROUND columns below the field width enter the tree. The dropped
-  // columns of the whole sum are a multiple of 2^DROP below 2^FIELD_W, so adding
-  // 2^ROUND - 1 in ROW_CONST turns the kept columns' carry into the exact one.
+  // only the top ROUND columns below the field width enter the tree. the dropped columns
+  // of the whole sum are a multiple of 2^DROP below 2^FIELD_W, and the 2^ROUND - 1 added
+  // in ROW_CONST makes the carry out of the kept columns exact.
   assign rows[0]   = i_product_top;
 
   for (genvar position = 0; position < FIELD_W; position++) begin : g_digit
@@ -101,8 +101,8 @@ module bnt_mul_reduce
       .o_carry(unused_trial_carry)
   );
 
-  // The tree works modulo 2^TREE_W, so the plain sum can carry into its top bit.
-  // That carry flips the trial's sign bit and is cancelled here.
+  // the tree works modulo 2^TREE_W and the plain sum can carry into its top bit. that
+  // carry also flips the sign bit of the trial, and the xor cancels it.
   assign below_p = trial[TREE_W] ^ total[TREE_W];
   assign c_nxt   = below_p ? total[TREE_W-1:ROUND] : trial[TREE_W-1:ROUND];
 
