@@ -91,9 +91,9 @@ package bnt_pkg;
   localparam int unsigned TILE_LOG_W = 3;
   localparam int unsigned SPAD_BASE_W = 12;
 
-  // dma transfer between memory and a scratchpad or twiddle buffer. A tile transfer moves
+  // dma transfer between memory and a scratchpad or twiddle buffer. a tile transfer moves
   // 2^log_rows rows of 2^(TILE_LOG_W - tile_shrink) elements at a pitch of 2^log_pitch
-  // elements. Element j of row r sits at scratchpad address spad_base + {j, r}, or at
+  // elements. element j of row r is placed at scratchpad address spad_base + {j, r}, or at
   // spad_base + {rev(r), rev(j)} when bitrev is also set, which transposes a square group
   // for the bit-reversal pass.
   typedef struct packed {
@@ -134,10 +134,10 @@ package bnt_pkg;
     logic [LOG_N_W-1:0]  stream_squares;
     logic [LOG_N_W-1:0]  stream_log_wrap;
     logic [LOG_N_W-1:0]  stream_log_batches;
-    // four-step coset: the factor table goes to the stage buffer from entry 2^(LOG_ONCHIP-1)
-    // with factor_step squared factor_squares times, and the stream multiplies the start of
-    // column J by factor_step^J. factor_start goes to the stream when there is one, so the
-    // table then starts at one.
+    // for a four-step coset the factor table goes to the stage buffer from entry
+    // 2^(LOG_ONCHIP-1) with factor_step squared factor_squares times, and the stream multiplies
+    // the start of column J by factor_step^J. factor_start goes to the stream when there is
+    // one, and the table then starts at one.
     logic                factor_in_stage;
     logic [LOG_N_W-1:0]  factor_squares;
     logic                stream_coset;
@@ -200,7 +200,7 @@ package bnt_pkg;
     return {s.index, 1'b0, s.axi_resp, s.axi_write, s.code};
   endfunction
 
-  // A 64-bit add does not fit the cycle, so the upper half is formed for both carries.
+  // the upper half is formed for both carries because a 64-bit add does not fit the cycle
   localparam int unsigned ADDR_HALF_W = AXI_ADDR_W / 2;
 
   function automatic logic [AXI_ADDR_W-1:0] addr_add(input logic [AXI_ADDR_W-1:0] a,
@@ -287,7 +287,7 @@ package bnt_pkg;
     return k;
   endfunction
 
-  // non-adjacent form digits: value = sum(pos) - sum(neg)
+  // non-adjacent form digits, value = sum(pos) - sum(neg)
   function automatic logic [256:0] csd_pos(input logic [255:0] x);
     logic [257:0] k;
     logic [256:0] pos;
@@ -342,8 +342,8 @@ package bnt_pkg;
 
   localparam int unsigned MUL_TREE_LEVELS_PER_STAGE = 4;
   localparam int unsigned MUL_ADD_W = 64;
-  // Synthesis builds adds that nearly fit a stage as ripple chains, so the karatsuba half
-  // sums and the leaf products are cut into chunks of at most this many bits.
+  // cut the karatsuba half sums and the leaf products into chunks of at most this many bits.
+  // synthesis builds adds that nearly fit a stage as ripple chains.
   localparam int unsigned MUL_LEAF_ADD_W = 48;
   localparam int unsigned MUL_SPLIT_LEVELS = 3;
   localparam int unsigned MUL_LEAVES = 27;
@@ -393,7 +393,7 @@ package bnt_pkg;
     return n;
   endfunction
 
-  // Rounding columns kept below the field width. The dropped columns of every row sum to
+  // rounding columns kept below the field width. the dropped columns of every row sum to
   // less than rows * 2^(width-k), which must stay below 2^width for the ceiling to be exact.
   function automatic int unsigned mul_round_k(input logic [255:0] p);
     int unsigned rows;
@@ -434,7 +434,7 @@ package bnt_pkg;
     return negative;
   endfunction
 
-  // low: 1 - 2^h, high: 2^2h - 2^h, sum: 2^h
+  // weight 1 - 2^h for a low half, 2^2h - 2^h for a high half and 2^h for a half sum
   function automatic int unsigned mul_term_offset(input int unsigned width, input int unsigned leaf,
                                                   input int unsigned term);
     int unsigned offset;

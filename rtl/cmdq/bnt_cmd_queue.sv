@@ -161,8 +161,8 @@ module bnt_cmd_queue
     return (index + 1'b1 == size) ? '0 : index + 1'b1;
   endfunction
 
-  // The ring base only changes while the queue is disabled, so its upper part plus one is kept
-  // in a register and a descriptor address needs only a short add and a select.
+  // keep the upper ring base plus one in a register, leaving a short add and a select for a
+  // descriptor address. the ring base changes only while the queue is disabled.
   localparam int unsigned RING_LOW_W = RING_IDX_W + DESC_SHIFT;
 
   logic [AXI_ADDR_W-1:RING_LOW_W] ring_base_inc_r;
@@ -444,8 +444,7 @@ module bnt_cmd_queue
   assign o_busy = in_flight_r != 0 || swr_wait_r;
   assign o_jobs = in_flight_r;
 
-  // a full-width add does not fit the cycle, so the upper half is formed for both carries
-
+  // the upper half is formed for both carries because a full-width add does not fit the cycle
   function automatic logic [END_W-1:0] range_end(input logic [AXI_ADDR_W-1:0] start,
                                                  input logic [END_W-1:0] length);
     logic [ADDR_HALF_W:0] low;

@@ -241,7 +241,7 @@ module bnt_csr
     end
   end
 
-  // interrupt status, a set wins over a clear in the same cycle
+  // interrupt status, set wins over clear
   always_comb begin
     irq_set = '0;
     irq_set[IRQ_JOB_DONE] = i_complete_valid && i_complete_irq && i_complete_status[3:0] == ST_DONE;
@@ -350,8 +350,8 @@ module bnt_csr
   assign stall[STALL_W]  = i_w_stall;
   assign stall[STALL_B]  = i_b_stall;
 
-  // The stall flags are registered to keep the ready inputs away from the counter adders. A
-  // clear also zeroes the registered flags, so a stall in the clear cycle is not counted.
+  // register the stall flags to keep the ready inputs away from the counter adders. a clear
+  // also zeroes them, which drops a stall in the clear cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || perf_clear) begin
       stall_r <= '0;

@@ -8,8 +8,8 @@ module bnt_perf_counter #(
     output logic [     63:0] o_value
 );
 
-  // The carry into the upper half is registered, so the upper half lags a wrap of the lower
-  // half by one cycle. Software reads HI, LO and HI again and sees the change.
+  // the carry into the upper half is registered and the upper half lags a wrap of the lower
+  // half by one cycle. software reads HI, LO and HI again and sees the change.
   logic [31:0] low_r;
   logic [31:0] high_r;
   logic        carry_r;
