@@ -518,7 +518,7 @@ module bnt_top
       .i_dwr_data(tw_wr_data)
   );
 
-  // registers start from unknown values, so reset gates the handshakes directly
+  // gate the handshakes with reset because the registers behind them start unknown
   assign o_axi_awvalid = axi_awvalid && i_rst_n;
   assign o_axi_wvalid = axi_wvalid && i_rst_n;
   assign o_axi_bready = axi_bready && i_rst_n;
@@ -531,5 +531,10 @@ module bnt_top
   assign aw_stall = o_axi_awvalid && !i_axi_awready;
   assign w_stall = o_axi_wvalid && !i_axi_wready;
   assign b_stall = i_axi_bvalid && !o_axi_bready;
+
+  // assertions
+  a_reset_quiet :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_pready && !o_irq && !o_axi_arvalid &&
+      !o_axi_awvalid && !o_axi_wvalid && !o_axi_rready && !o_axi_bready);
 
 endmodule
