@@ -10,19 +10,19 @@ module fakeregfile_64x64 (
     input  logic [63:0] wmask_in
 );
 
-  logic [63:0] mem[64];
-
-  always_ff @(posedge wclk) begin
-    if (wen_in) mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
-  end
-
-  // Read data holds while ren_in is low. A read of the address written in the same cycle
-  // returns unknown data, because the macro leaves it undefined.
-  always_ff @(posedge rclk) begin
-    if (ren_in) begin
-      if (wen_in && raddr_in == waddr_in) rdata_out <= 'x;
-      else rdata_out <= mem[raddr_in];
-    end
-  end
+  bnt_regfile_model #(
+      .DEPTH(64),
+      .WIDTH(64)
+  ) u_model (
+      .i_rclk (rclk),
+      .i_wclk (wclk),
+      .i_ren  (ren_in),
+      .i_raddr(raddr_in),
+      .o_rdata(rdata_out),
+      .i_wen  (wen_in),
+      .i_waddr(waddr_in),
+      .i_wdata(wdata_in),
+      .i_wmask(wmask_in)
+  );
 
 endmodule

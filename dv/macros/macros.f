@@ -1,3 +1,4 @@
+bnt_regfile_model.sv
 fakeregfile_128x64.sv
 fakeregfile_64x64.sv
 fakeregfile_32x46.sv

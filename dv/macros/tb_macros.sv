@@ -134,14 +134,14 @@ module tb_macros_shape #(
 
     // read back in a random order
     for (int unsigned i = 0; i < 2 * DEPTH; i++) begin
-      ren = 1'b1;
+      ren   = 1'b1;
       raddr = ADDR_W'($urandom_range(DEPTH - 1));
       cycle();
       check("read", rdata, expected[raddr]);
     end
 
     // held while ren_in is low
-    ren = 1'b0;
+    ren   = 1'b0;
     raddr = raddr + 1'b1;
     cycle();
     check("hold", rdata, expected[raddr-1'b1]);
@@ -153,17 +153,17 @@ module tb_macros_shape #(
     wmask = random_word();
     expected[waddr] = (expected[waddr] & ~wmask) | (wdata & wmask);
     cycle();
-    wen = 1'b0;
+    wen   = 1'b0;
     wmask = '1;
-    ren = 1'b1;
+    ren   = 1'b1;
     raddr = waddr;
     cycle();
     check("masked write", rdata, expected[raddr]);
 
     // a write beside a read of another address leaves the read data defined
     for (int unsigned i = 0; i < DEPTH; i++) begin
-      ren = 1'b1;
-      wen = 1'b1;
+      ren   = 1'b1;
+      wen   = 1'b1;
       raddr = ADDR_W'($urandom_range(DEPTH - 1));
       waddr = raddr + ADDR_W'($urandom_range(DEPTH - 1, 1));
       wdata = random_word();
@@ -174,8 +174,8 @@ module tb_macros_shape #(
 
     // a read of the address being written is unknown, and the write still lands
     for (int unsigned i = 0; i < 8; i++) begin
-      ren = 1'b1;
-      wen = 1'b1;
+      ren   = 1'b1;
+      wen   = 1'b1;
       raddr = ADDR_W'($urandom_range(DEPTH - 1));
       waddr = raddr;
       wdata = random_word();
@@ -196,20 +196,20 @@ endmodule
 
 module tb_macros;
 
-  logic i_clk;
+  logic clk;
   logic start;
   logic [2:0] done;
   int unsigned passed[3];
   int unsigned failed[3];
 
-  initial i_clk = 1'b0;
-  always #5 i_clk = !i_clk;
+  initial clk = 1'b0;
+  always #5 clk = !clk;
 
   tb_macros_shape #(
       .DEPTH(128),
       .WIDTH(64)
   ) u_128x64 (
-      .i_clk   (i_clk),
+      .i_clk   (clk),
       .i_start (start),
       .o_done  (done[0]),
       .o_passed(passed[0]),
@@ -220,7 +220,7 @@ module tb_macros;
       .DEPTH(64),
       .WIDTH(64)
   ) u_64x64 (
-      .i_clk   (i_clk),
+      .i_clk   (clk),
       .i_start (start),
       .o_done  (done[1]),
       .o_passed(passed[1]),
@@ -231,7 +231,7 @@ module tb_macros;
       .DEPTH(32),
       .WIDTH(46)
   ) u_32x46 (
-      .i_clk   (i_clk),
+      .i_clk   (clk),
       .i_start (start),
       .o_done  (done[2]),
       .o_passed(passed[2]),
@@ -240,12 +240,12 @@ module tb_macros;
 
   initial begin
     start = 1'b0;
-    repeat (2) @(posedge i_clk);
+    repeat (2) @(posedge clk);
     start = 1'b1;
     fork
       wait (&done);
       begin
-        repeat (10000) @(posedge i_clk);
+        repeat (10000) @(posedge clk);
         $error("macros: watchdog after 10000 cycles");
         $finish;
       end
