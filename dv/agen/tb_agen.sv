@@ -12,11 +12,11 @@ module tb_agen
   localparam int unsigned WATCHDOG_CYCLES = 2000000;
   localparam int unsigned JOB_TIMEOUT_CYCLES = 200000;
 
-  logic i_clk;
-  logic i_rst_n;
+  logic clk;
+  logic rst_n;
 
-  initial i_clk = 1'b0;
-  always #5 i_clk = !i_clk;
+  initial clk = 1'b0;
+  always #5 clk = !clk;
 
   // compute request
   logic cmp_valid;
@@ -91,8 +91,8 @@ module tb_agen
       .LOG_ONCHIP(LOG_ONCHIP),
       .FIELD_W   (FIELD_W)
   ) u_agen (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
       .i_cmp_valid   (cmp_valid),
       .i_cmp         (cmp_req),
       .o_cmp_ready   (cmp_ready),
@@ -129,8 +129,8 @@ module tb_agen
       .LOG_ONCHIP(LOG_ONCHIP),
       .FIELD_W   (FIELD_W)
   ) u_spad (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
       .i_cmp_buf  (cmp_buf),
       .i_crd_valid(crd_valid),
       .i_crd_addr (crd_addr),
@@ -153,8 +153,8 @@ module tb_agen
       .LOG_ONCHIP(LOG_ONCHIP),
       .FIELD_W   (FIELD_W)
   ) u_twiddle (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
+      .i_clk     (clk),
+      .i_rst_n   (rst_n),
       .i_rd_valid(twr_valid),
       .i_rd_buf  (twr_buf),
       .i_rd_addr (twr_addr),
@@ -167,8 +167,8 @@ module tb_agen
         .MODULUS(MODULUS),
         .TAG_W  (LANE_TAG_W)
     ) u_lane (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
+        .i_clk  (clk),
+        .i_rst_n(rst_n),
         .i_valid(lane_in_valid[lane]),
         .i_mode (lane_mode),
         .i_a    (lane_in_a[lane]),
@@ -190,8 +190,8 @@ module tb_agen
   longint lane_op_count;
   longint scale_op_count;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
       cycle <= 0;
       lane_op_count <= 0;
       scale_op_count <= 0;
@@ -211,9 +211,9 @@ module tb_agen
   longint last_read_cycle;
   longint last_factor_read_cycle;
 
-  always @(posedge i_clk) begin
+  always @(posedge clk) begin
     int unsigned valid_lanes;
-    if (i_rst_n && computing) begin
+    if (rst_n && computing) begin
       if (|crd_valid) last_read_cycle = cycle;
       if (|twr_valid && twr_buf == job_factor_buf) begin
         last_factor_read_cycle = cycle;
@@ -240,7 +240,7 @@ module tb_agen
         $error("job %0d: %0d scale ops with %0d lanes in mode %s", job_index, scale_ops,
                valid_lanes, lane_mode.name());
       end
-    end else if (i_rst_n && factor_used) begin
+    end else if (rst_n && factor_used) begin
       handshake_errors++;
       $error("factor used pulse outside a job");
     end
@@ -258,7 +258,7 @@ module tb_agen
   task automatic drive_factor_ready(input int passes, input int delay, input logic buffer,
                                     input int unsigned count);
     for (int pass = 0; pass < passes; pass++) begin
-      repeat (delay) @(negedge i_clk);
+      repeat (delay) @(negedge clk);
       if (delay > 0 && cycle - last_read_cycle < longint'(LANE_LATENCY + 8)) begin
         handshake_errors++;
         $error("job %0d: factor ready is not late, last read at cycle %0d, ready at %0d",
@@ -268,9 +268,9 @@ module tb_agen
         u_twiddle.write_entry(buffer, element, factor_table[element]);
       end
       factor_ready = 1'b1;
-      @(negedge i_clk);
-      while (!factor_used) @(negedge i_clk);
-      @(negedge i_clk);
+      @(negedge clk);
+      while (!factor_used) @(negedge clk);
+      @(negedge clk);
       factor_ready = 1'b0;
       scramble_factors(buffer, count);
     end
@@ -284,7 +284,7 @@ module tb_agen
       bench_dwr_addr[1] <= LOG_ONCHIP'(element + 1);
       bench_dwr_data[0] <= image[element];
       bench_dwr_data[1] <= element + 1 < count ? image[element+1] : '0;
-      @(posedge i_clk);
+      @(posedge clk);
     end
     bench_dwr_valid <= 1'b0;
   endtask
@@ -300,7 +300,8 @@ module tb_agen
       end else begin
         bench_drd_valid <= 1'b0;
       end
-      @(posedge i_clk);
+      @(posedge clk);
+
       // data of the read two cycles back
       if (element >= 4 + 2 * SPAD_RD_LATENCY - 4 && element - 2 * SPAD_RD_LATENCY < count) begin
         for (int half = 0; half < 2; half++) begin
@@ -318,7 +319,7 @@ module tb_agen
   endtask
 
   // dma traffic on the other buffer while the compute runs, a read or a write per cycle
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     int unsigned choice;
     int unsigned row;
     choice = $urandom_range(3);
@@ -334,7 +335,7 @@ module tb_agen
 
   initial begin
     string path;
-    int fd;
+    int file;
     int seed;
     int jobs;
     int errors;
@@ -346,24 +347,44 @@ module tb_agen
     longint expected_ops;
     longint expected_scale_ops;
     longint ideal;
-    int log_n, log_m, dif, pre, post, skip, table_scale, buffer, stage_buf, factor_buf;
-    int factor_wait, ready_delay, perf, perf_slack, waiting_passes, lanes_used;
-    int coset_pre, coset_post, scale_passes;
-    logic [FIELD_W-1:0] scale_const, in_value, out_value, stage_value, factor_value;
+    int log_n;
+    int log_m;
+    int dif;
+    int pre;
+    int post;
+    int skip;
+    int table_scale;
+    int buffer;
+    int stage_buf;
+    int factor_buf;
+    int factor_wait;
+    int ready_delay;
+    int perf;
+    int perf_slack;
+    int waiting_passes;
+    int lanes_used;
+    int coset_pre;
+    int coset_post;
+    int scale_passes;
+    logic [FIELD_W-1:0] scale_const;
+    logic [FIELD_W-1:0] in_value;
+    logic [FIELD_W-1:0] out_value;
+    logic [FIELD_W-1:0] stage_value;
+    logic [FIELD_W-1:0] factor_value;
     int unsigned count;
 
     if (!$value$plusargs("jobs=%s", path)) $fatal(1, "+jobs=FILE is required");
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("perf_slack=%d", perf_slack)) perf_slack = -1;
     void'($urandom(seed));
-    fd = $fopen(path, "r");
-    if (fd == 0) $fatal(1, "cannot open %s", path);
-    if ($fscanf(fd, "%d", jobs) != 1 || jobs <= 0) $fatal(1, "bad job count in %s", path);
+    file = $fopen(path, "r");
+    if (file == 0) $fatal(1, "cannot open %s", path);
+    if ($fscanf(file, "%d", jobs) != 1 || jobs <= 0) $fatal(1, "bad job count in %s", path);
 
     errors = 0;
     checked = 0;
     computing = 1'b0;
-    i_rst_n = 1'b0;
+    rst_n = 1'b0;
     cmp_valid = 1'b0;
     cmp_req = '0;
     bench_dwr_valid = 1'b0;
@@ -377,13 +398,13 @@ module tb_agen
     job_waits = 1'b0;
     job_factor_buf = 1'b0;
     handshake_errors = 0;
-    repeat (4) @(posedge i_clk);
-    i_rst_n <= 1'b1;
-    @(posedge i_clk);
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
 
     for (int job = 0; job < jobs; job++) begin
       if ($fscanf(
-              fd,
+              file,
               "%d %d %d %d %d %d %d %h %d %d %d %d %d %d %d %d",
               log_n,
               log_m,
@@ -414,7 +435,7 @@ module tb_agen
       if (perf != 0 && perf_slack < 0) $fatal(1, "job %0d checks its cycles: +perf_slack=N", job);
       waiting_passes = factor_wait != 0 && table_scale != 0 ? pre + post : 0;
       for (int unsigned element = 0; element < count; element++) begin
-        if ($fscanf(fd, "%h %h %h %h", in_value, out_value, stage_value, factor_value) != 4) begin
+        if ($fscanf(file, "%h %h %h %h", in_value, out_value, stage_value, factor_value) != 4) begin
           $fatal(1, "bad element %0d of job %0d", element, job);
         end
         image[element] = in_value;
@@ -456,22 +477,22 @@ module tb_agen
       cmp_req.coset_pre <= coset_pre[0];
       cmp_req.coset_post <= coset_post[0];
       cmp_valid <= 1'b1;
-      @(posedge i_clk);
-      while (!cmp_ready) @(posedge i_clk);
+      @(posedge clk);
+      while (!cmp_ready) @(posedge clk);
       cmp_valid <= 1'b0;
       start = cycle;
       ops = lane_op_count;
       scale_ops_before = scale_op_count;
       computing <= 1'b1;
-      @(posedge i_clk);
+      @(posedge clk);
       while (!cmp_done) begin
         if (cycle - start > longint'(JOB_TIMEOUT_CYCLES)) $fatal(1, "job %0d did not finish", job);
-        @(posedge i_clk);
+        @(posedge clk);
       end
       cycles = cycle - start;
-      repeat (TW_RD_LATENCY + 2) @(posedge i_clk);
+      repeat (TW_RD_LATENCY + 2) @(posedge clk);
       computing <= 1'b0;
-      @(posedge i_clk);
+      @(posedge clk);
       disable fork;
       factor_ready = 1'b0;
       $display("job %0d: log_n %0d log_m %0d dif %0d pre %0d post %0d skip %0d table %0d wait %0d,",
@@ -512,7 +533,7 @@ module tb_agen
       dma_check(buffer[0], count, job, errors);
       checked++;
     end
-    $fclose(fd);
+    $fclose(file);
 
     errors += handshake_errors;
     if (errors != 0 || checked != jobs)
@@ -529,7 +550,7 @@ module tb_agen
   end
 
   initial begin
-    repeat (WATCHDOG_CYCLES) @(posedge i_clk);
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
     $fatal(1, "watchdog: test did not finish in %0d cycles", WATCHDOG_CYCLES);
   end
 

@@ -37,17 +37,15 @@ module tb_twiddle_model
     return {entry[2] ^ entry[1], entry[2] ^ entry[0]};
   endfunction
 
+  logic [LANES-1:0][1:0] bank;
   logic banks_distinct;
 
   always_comb begin
+    for (int lane = 0; lane < LANES; lane++) bank[lane] = bank_of(i_rd_addr[lane]);
     banks_distinct = 1'b1;
     for (int first = 0; first < LANES; first++) begin
       for (int second = first + 1; second < LANES; second++) begin
-        if (i_rd_valid[first] && i_rd_valid[second] && bank_of(
-                i_rd_addr[first]
-            ) == bank_of(
-                i_rd_addr[second]
-            )) begin
+        if (i_rd_valid[first] && i_rd_valid[second] && bank[first] == bank[second]) begin
           banks_distinct = 1'b0;
         end
       end
