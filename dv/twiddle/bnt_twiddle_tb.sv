@@ -259,10 +259,10 @@ module bnt_twiddle_tb;
   function automatic tw_req_t request_of(input int unsigned index);
     logic [31:0] control;
     logic [31:0] stream;
+    tw_req_t request;
     control = control_mem[index];
-    stream  = stream_mem[index];
-    return
-    '{
+    stream = stream_mem[index];
+    request = '{
         slot: control[1:0],
         root: root_mem[index],
         log_n: control[6:2],
@@ -280,8 +280,8 @@ module bnt_twiddle_tb;
         factor_in_stage: control[12],
         factor_squares: control[17:13],
         stream_coset: control[18]
-    }
-    ;
+    };
+    return request;
   endfunction
 
   function automatic int unsigned table_bits_of(input int unsigned index);
