@@ -358,21 +358,20 @@ module bnt_reversal_tb;
   end
 
   // helpers
-
-  task automatic error(input string msg);
-    $error("%0d: %s", cycle, msg);
+  task automatic error(input string message);
+    $error("%0d: %s", cycle, message);
     errors++;
   endtask
 
-  function automatic bit chance(input int unsigned pct);
-    return $urandom_range(99) < pct;
+  function automatic bit chance(input int unsigned percent);
+    return $urandom_range(99) < percent;
   endfunction
 
-  function automatic int unsigned rev(input int unsigned x, input int unsigned bits);
-    int unsigned r;
-    r = 0;
-    for (int i = 0; i < bits; i++) if (x[i]) r[bits-1-i] = 1'b1;
-    return r;
+  function automatic int unsigned reverse_bits(input int unsigned value, input int unsigned bits);
+    int unsigned reversed;
+    reversed = 0;
+    for (int i = 0; i < bits; i++) if (value[i]) reversed[bits-1-i] = 1'b1;
+    return reversed;
   endfunction
 
   function automatic logic [FIELD_W-1:0] random_canonical();
@@ -381,8 +380,8 @@ module bnt_reversal_tb;
     return FIELD_W'((value & FIELD_MASK) % MODULUS);
   endfunction
 
-  function automatic logic [255:0] read_elem(input logic [AXI_ADDR_W-1:0] base,
-                                             input int unsigned i);
+  function automatic logic [255:0] read_element(input logic [AXI_ADDR_W-1:0] base,
+                                                input int unsigned i);
     logic [AXI_DATA_W-1:0] beat;
     logic [AXI_ADDR_W-1:0] addr;
     addr = base + 32 * longint'(i);
@@ -390,8 +389,8 @@ module bnt_reversal_tb;
     return beat[addr[5]*256+:256];
   endfunction
 
-  function automatic void write_elem(input logic [AXI_ADDR_W-1:0] base, input int unsigned i,
-                                     input logic [255:0] value);
+  function automatic void write_element(input logic [AXI_ADDR_W-1:0] base, input int unsigned i,
+                                        input logic [255:0] value);
     logic [AXI_DATA_W-1:0] beat;
     logic [AXI_ADDR_W-1:0] addr;
     addr = base + 32 * longint'(i);
@@ -411,8 +410,8 @@ module bnt_reversal_tb;
     return base;
   endfunction
 
-  function automatic void random_memory(input int unsigned pct);
-    u_mem.configure($urandom_range(150, 1), $urandom_range(60, 1), pct, 1'b1, $urandom());
+  function automatic void random_memory(input int unsigned percent);
+    u_mem.configure($urandom_range(150, 1), $urandom_range(60, 1), percent, 1'b1, $urandom());
   endfunction
 
   // job driver, the status is checked by the caller
@@ -469,8 +468,8 @@ module bnt_reversal_tb;
     if (ld_valid || st_valid) error("request after the done pulse");
   endtask
 
-  // source image
-  // offenders stay below 2^FIELD_W, so they also pass unchanged when the check is off
+  // Offenders in the source image stay below 2^FIELD_W, so they also pass unchanged when the
+  // check is off.
   task automatic fill_source(input logic [AXI_ADDR_W-1:0] base, input int unsigned n,
                              input int unsigned offenders, output int unsigned lowest);
     source = new[1 << n];
@@ -482,7 +481,7 @@ module bnt_reversal_tb;
       source[i] = FIELD_W'(MODULUS) + FIELD_W'($urandom_range(1000));
       if (i < lowest) lowest = i;
     end
-    for (int i = 0; i < (1 << n); i++) write_elem(base, i, 256'(source[i]));
+    for (int i = 0; i < (1 << n); i++) write_element(base, i, 256'(source[i]));
   endtask
 
   task automatic check_permutation(input logic [AXI_ADDR_W-1:0] base, input int unsigned n,
@@ -490,12 +489,14 @@ module bnt_reversal_tb;
     int unsigned wrong;
     wrong = 0;
     for (int i = 0; i < (1 << n); i++) begin
+      int unsigned position;
       logic [255:0] value;
-      value = read_elem(base, rev(i, n));
+      position = reverse_bits(i, n);
+      value = read_element(base, position);
       if (value != 256'(source[i])) begin
         if (wrong < 4) begin
           error($sformatf(
-                "%s: element %0d at %0d is %h, expected %h", name, i, rev(i, n), value, source[i]));
+                "%s: element %0d at %0d is %h, expected %h", name, i, position, value, source[i]));
         end
         wrong++;
       end
@@ -504,7 +505,6 @@ module bnt_reversal_tb;
   endtask
 
   // cases
-
   task automatic case_permutation(input int unsigned n, input bit in_place);
     logic [AXI_ADDR_W-1:0] from;
     logic [AXI_ADDR_W-1:0] to;
@@ -639,25 +639,24 @@ module bnt_reversal_tb;
 
   // 150-cycle reads
   task automatic case_rate(input int unsigned n, input int unsigned write_latency,
-                           input int unsigned stall_pct);
+                           input int unsigned stall_percent);
     logic [AXI_ADDR_W-1:0] from;
     job_status_t result;
     longint unsigned cycles;
     int unsigned lowest;
     from = place(0, n, 1'b0);
     fill_source(from, n, 0, lowest);
-    u_mem.configure(150, write_latency, stall_pct, 1'b1, $urandom());
+    u_mem.configure(150, write_latency, stall_percent, 1'b1, $urandom());
     run_job(n, from, from, 1'b0, 0, result, cycles);
     if (result != job_status_t'{code: ST_DONE, default: '0})
       error($sformatf("rate: status %p", result));
     check_permutation(from, n, "rate");
     $display("perf: log_onchip %0d, log_n %0d, write latency %0d, %0d%% stalls: %0d cycles,",
-             LOG_ONCHIP, n, write_latency, stall_pct, cycles, " %0d per 2^12 elements",
+             LOG_ONCHIP, n, write_latency, stall_percent, cycles, " %0d per 2^12 elements",
              cycles >> (n - 12));
   endtask
 
   // sequence
-
   initial begin
     int unsigned top;
     rst_n = 1'b0;
