@@ -258,8 +258,8 @@ module tb_top #(
     apb_read(offset, value);
     if ((value & mask) === (expect_value & mask)) pass_check();
     else
-      fail_check($sformatf("apbr %h expected %h seen %h mask %h", offset, expect_value, value, mask
-                 ));
+      fail_check($sformatf("apbr %h expected %h seen %h mask %h", offset, expect_value, value,
+                           mask));
   endtask
 
   task automatic apb_poll(logic [APB_ADDR_W-1:0] offset, logic [APB_DATA_W-1:0] expect_value,
@@ -273,14 +273,8 @@ module tb_top #(
         return;
       end
       if (cycle - start >= limit) begin
-        fail_check($sformatf(
-                   "poll %h expected %h seen %h mask %h after %0d cycles",
-                   offset,
-                   expect_value,
-                   value,
-                   mask,
-                   cycle - start
-                   ));
+        fail_check($sformatf("poll %h expected %h seen %h mask %h after %0d cycles", offset,
+                             expect_value, value, mask, cycle - start));
         return;
       end
     end
@@ -298,12 +292,8 @@ module tb_top #(
     while (u_mem.status_count < count && cycle - start < limit) @(posedge clk);
     if (u_mem.status_count >= count) pass_check();
     else
-      fail_check($sformatf(
-                 "statwait expected %0d status writes seen %0d after %0d cycles",
-                 count,
-                 u_mem.status_count,
-                 limit
-                 ));
+      fail_check($sformatf("statwait expected %0d status writes seen %0d after %0d cycles", count,
+                           u_mem.status_count, limit));
   endtask
 
   task automatic apply_reset(int unsigned cycles);
@@ -316,39 +306,28 @@ module tb_top #(
     beat_t value = u_mem.peek(addr);
     if ((value & mask) === (expect_value & mask)) pass_check();
     else
-      fail_check(
-          $sformatf(
-          "check %h expected %h seen %h mask %h", addr, expect_value & mask, value & mask, mask));
+      fail_check($sformatf("check %h expected %h seen %h mask %h", addr, expect_value & mask,
+                           value & mask, mask));
   endfunction
 
   function automatic void check_beat_any(addr_t addr, beat_t mask, beat_t first, beat_t second);
     beat_t value = u_mem.peek(addr);
     if ((value & mask) === (first & mask) || (value & mask) === (second & mask)) pass_check();
     else
-      fail_check($sformatf(
-                 "checkany %h expected %h or %h seen %h mask %h",
-                 addr,
-                 first & mask,
-                 second & mask,
-                 value & mask,
-                 mask
-                 ));
+      fail_check($sformatf("checkany %h expected %h or %h seen %h mask %h", addr, first & mask,
+                           second & mask, value & mask, mask));
   endfunction
 
   function automatic void check_period(int unsigned first, int unsigned last,
                                        longint unsigned limit);
     longint unsigned period;
     if (last <= first || last >= u_mem.status_cycles.size()) begin
-      fail_check($sformatf(
-                 "period %0d to %0d needs %0d status writes, %0d completed",
-                 first,
-                 last,
-                 last + 1,
-                 u_mem.status_cycles.size()
-                 ));
+      fail_check($sformatf("period %0d to %0d needs %0d status writes, %0d completed", first, last,
+                           last + 1, u_mem.status_cycles.size()));
       return;
     end
-    period = (u_mem.status_cycles[last] - u_mem.status_cycles[first]) / (cycle_t'(last) - cycle_t'(first));
+    period = (u_mem.status_cycles[last] - u_mem.status_cycles[first]) /
+        (cycle_t'(last) - cycle_t'(first));
     $display("period %0d", period);
     if (period <= limit) pass_check();
     else fail_check($sformatf("period expected at most %0d seen %0d", limit, period));
@@ -360,14 +339,8 @@ module tb_top #(
     while (u_mem.watch_hits < count && cycle - start < limit) @(posedge clk);
     if (u_mem.watch_hits >= count) pass_check();
     else
-      fail_check($sformatf(
-                 "waitacc expected %0d bursts on %h to %h seen %0d after %0d cycles",
-                 count,
-                 u_mem.watch_lo,
-                 u_mem.watch_hi,
-                 u_mem.watch_hits,
-                 limit
-                 ));
+      fail_check($sformatf("waitacc expected %0d bursts on %h to %h seen %0d after %0d cycles",
+                           count, u_mem.watch_lo, u_mem.watch_hi, u_mem.watch_hits, limit));
   endtask
 
   // 64-bit counters, read HI, LO, HI
@@ -389,6 +362,7 @@ module tb_top #(
     logic [63:0] expected[STALL_CHANNELS];
     logic [63:0] seen[STALL_CHANNELS];
     bit moved = 1'b0;
+    longint difference;
 
     foreach (expected[channel]) expected[channel] = u_stall.count_r[channel];
     foreach (seen[channel])
@@ -402,17 +376,11 @@ module tb_top #(
     foreach (seen[channel]) begin
       $display("show stall_%s testbench %0d block %0d", names[channel], expected[channel],
                seen[channel]);
+      difference = $signed(seen[channel] - expected[channel]);
       if (seen[channel] === expected[channel]) pass_check();
       else
-        fail_check($sformatf(
-                   "stall %s expected %0d seen %0d (block minus testbench %0d)",
-                   names[channel],
-                   expected[channel],
-                   seen[channel],
-                   $signed(
-                       seen[channel] - expected[channel]
-                   )
-                   ));
+        fail_check($sformatf("stall %s expected %0d seen %0d (block minus testbench %0d)",
+                             names[channel], expected[channel], seen[channel], difference));
     end
 
     // the memory stalls AR, AW and W, so a run too short to stall them tests nothing
@@ -421,12 +389,8 @@ module tb_top #(
       begin
         if (expected[channel] >= min_stalls) pass_check();
         else
-          fail_check($sformatf(
-                     "stallcheck: %0d %s stalls since the clear, at least %0d needed",
-                     expected[channel],
-                     names[channel],
-                     min_stalls
-                     ));
+          fail_check($sformatf("stallcheck: %0d %s stalls since the clear, at least %0d needed",
+                               expected[channel], names[channel], min_stalls));
       end
     end
   endtask
@@ -439,13 +403,8 @@ module tb_top #(
     if (write) u_apb.write(offset, data, slverr);
     else u_apb.read(offset, value, slverr);
     if (slverr !== expect_slverr)
-      fail_check($sformatf(
-                 "apberr %s %h expected PSLVERR %0d seen %b",
-                 write ? "w" : "r",
-                 offset,
-                 expect_slverr,
-                 slverr
-                 ));
+      fail_check($sformatf("apberr %s %h expected PSLVERR %0d seen %b", write ? "w" : "r", offset,
+                           expect_slverr, slverr));
     else if (!write && slverr && value !== '0)
       fail_check($sformatf("apberr r %h with PSLVERR read %h, expected 0", offset, value));
     else pass_check();
@@ -460,9 +419,8 @@ module tb_top #(
     apb_read(offset, value_after);
     if (value_after === value_before) pass_check();
     else
-      fail_check($sformatf(
-                 "rocheck %h: read %h, wrote %h, read %h", offset, value_before, data, value_after
-                 ));
+      fail_check($sformatf("rocheck %h: read %h, wrote %h, read %h", offset, value_before, data,
+                           value_after));
   endtask
 
   // Lane utilization of the last job, from its descriptor fetch request to the handshake of its
@@ -483,8 +441,8 @@ module tb_top #(
              window);
     if (percent >= real'(min_percent)) pass_check();
     else
-      fail_check($sformatf("utilization expected at least %0d%% seen %0.2f%%", min_percent, percent
-                 ));
+      fail_check($sformatf("utilization expected at least %0d%% seen %0.2f%%", min_percent,
+                           percent));
   endtask
 
   // seeded vectors, the same sequence as dv/model/long_case.py
@@ -522,14 +480,8 @@ module tb_top #(
       logic [SLOT_BITS-1:0] expect_value = seeded_element(seed, 32'(i));
       if (value !== expect_value) begin
         if (mismatches < longint'(REPORTED_MISMATCHES))
-          $display(
-              "tb: line %0d: element %0d at %h expected %h seen %h",
-              line_number,
-              i,
-              addr,
-              expect_value,
-              value
-          );
+          $display("tb: line %0d: element %0d at %h expected %h seen %h", line_number, i, addr,
+                   expect_value, value);
         mismatches++;
       end
     end
@@ -552,19 +504,12 @@ module tb_top #(
           rule.later_start, rule.violations);
       if (rule.violations != 0)
         fail_check($sformatf(
-                   "ordercheck: %0d cycles with a write out of order between %h (first) and %h (later)",
-                   rule.violations,
-                   rule.first_lo,
-                   rule.later_lo
-                   ));
+            "ordercheck: %0d cycles with a write out of order between %h (first) and %h (later)",
+            rule.violations, rule.first_lo, rule.later_lo));
       else if (rule.first_writes == 0 || rule.later_writes == 0)
         fail_check($sformatf(
-                   "ordercheck: %0d writes to %h and %0d to %h, so the order was not exercised",
-                   rule.first_writes,
-                   rule.first_lo,
-                   rule.later_writes,
-                   rule.later_lo
-                   ));
+            "ordercheck: %0d writes to %h and %0d to %h, so the order was not exercised",
+            rule.first_writes, rule.first_lo, rule.later_writes, rule.later_lo));
       else pass_check();
     end
     u_mem.order_rules.delete();
@@ -587,9 +532,8 @@ module tb_top #(
     foreach (u_mem.error_events[i]) begin
       error_event_t event_entry = u_mem.error_events[i];
       foreach (lows[c]) begin
-        if (event_entry.write == writes[c] && u_mem.touches(
-                event_entry.addr, event_entry.len, lows[c], highs[c]
-            )) begin
+        if (event_entry.write == writes[c] &&
+            u_mem.touches(event_entry.addr, event_entry.len, lows[c], highs[c])) begin
           $display("show error_response %s %h len %0d resp %0d issued %0d arrived %0d",
                    event_entry.write ? "write" : "read", event_entry.addr, event_entry.len,
                    event_entry.resp, event_entry.issued, event_entry.arrived);
@@ -612,21 +556,14 @@ module tb_top #(
     if (status === statuses[matched] && err_addr === u_mem.error_events[first].addr) pass_check();
     else
       fail_check($sformatf(
-                 "errfirst %h: expected status %h ERR_ADDR %h (first error response) seen %h %h",
-                 desc,
-                 statuses[matched],
-                 u_mem.error_events[first].addr,
-                 status,
-                 err_addr
-                 ));
+          "errfirst %h: expected status %h ERR_ADDR %h (first error response) seen %h %h", desc,
+          statuses[matched], u_mem.error_events[first].addr, status, err_addr));
     if (!overtake) return;
     if (earlier > 0) pass_check();
     else
       fail_check($sformatf(
-                 "errfirst %h: %0d error responses, none requested before the first to arrive",
-                 desc,
-                 seen
-                 ));
+          "errfirst %h: %0d error responses, none requested before the first to arrive", desc,
+          seen));
   endfunction
 
   // script parsing
@@ -674,7 +611,7 @@ module tb_top #(
     return 1'b1;
   endfunction
 
-  // one script line; returns 1 on end
+  // one script line, done on end
   task automatic run_line(string text, output bit done);
     string tokens[$];
     string command;
@@ -950,6 +887,7 @@ module tb_top #(
     string path;
     string text;
     int file;
+    int characters;
     bit done;
 
     if ($value$plusargs("max_cycles=%d", max_cycles) && max_cycles == 0)
@@ -971,9 +909,9 @@ module tb_top #(
     rst_n_nxt = 1'b1;
 
     done = 1'b0;
-    while (!done && $fgets(
-        text, file
-    ) > 0) begin
+    while (!done) begin
+      characters = $fgets(text, file);
+      if (characters <= 0) break;
       line_number++;
       run_line(text, done);
     end
@@ -998,8 +936,8 @@ module tb_top #(
       reset_exits++;
       if (!$isunknown(control_outputs)) pass_check();
       else
-        fail_check($sformatf(
-                   "control outputs unknown leaving reset %0d: %b", reset_exits, control_outputs));
+        fail_check($sformatf("control outputs unknown leaving reset %0d: %b", reset_exits,
+                             control_outputs));
     end else if (rst_n && $isunknown(control_outputs)) begin
       tb_errors++;
       if (unknown_cycles++ < REPORTED_UNKNOWNS)
