@@ -1,4 +1,4 @@
-// ports of the ASAP7 register-file macros, as their Liberty models give them
+// empty modules with the Liberty ports of the ASAP7 register files, read as black boxes
 
 module fakeregfile_128x64 (
     input  logic        rclk,

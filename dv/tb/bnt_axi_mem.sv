@@ -368,7 +368,8 @@ module bnt_axi_mem
                             order_rules[i].first_hi);
         bit later = touches(i_axi_awaddr, i_axi_awlen, order_rules[i].later_lo,
                             order_rules[i].later_hi);
-        if (later && order_rules[i].first_open > 0 || first && order_rules[i].later_writes > 0) begin
+        if (later && order_rules[i].first_open > 0 ||
+            first && order_rules[i].later_writes > 0) begin
           if (order_rules[i].violations == 0) begin
             $display("axi: write %h len %0d at cycle %0d breaks the order of %h and %h",
                      i_axi_awaddr, i_axi_awlen, i_cycle, order_rules[i].first_lo,

@@ -330,7 +330,6 @@ module bnt_cover
   endfunction
 
   final begin
-
     for (int op = 0; op < OPCODES - 1; op++) begin
       for (int layout = 0; layout < 2; layout++) begin
         for (int coset = 0; coset < 2; coset++) begin
