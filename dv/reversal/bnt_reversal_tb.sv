@@ -35,78 +35,9 @@ module bnt_reversal_tb;
   logic done;
   job_status_t status;
   logic ld_valid;
-  dma_req_t ld;
-  logic ld_ready;
   logic ld_done_valid;
-  dma_done_t ld_done;
   logic st_valid;
-  dma_req_t st;
-  logic st_ready;
-  logic st_read_done;
   logic st_done_valid;
-  dma_done_t st_done;
-  logic rd_err_valid;
-  logic [JOB_ID_W-1:0] rd_err_slot;
-  logic rd_err_first;
-  logic wr_err_valid;
-  logic [JOB_ID_W-1:0] wr_err_slot;
-  logic wr_err_first;
-
-  // scratchpad ports
-  logic sp_wr_valid;
-  logic sp_wr_buf;
-  logic [1:0][LOG_ONCHIP-1:0] sp_wr_addr;
-  logic [1:0][FIELD_W-1:0] sp_wr_data;
-  logic sp_rd_valid;
-  logic sp_rd_buf;
-  logic [1:0][LOG_ONCHIP-1:0] sp_rd_addr;
-  logic [1:0][FIELD_W-1:0] sp_rd_data;
-  logic [1:0][FIELD_W-1:0] crd_data;
-
-  // bus
-  logic [AXI_ID_W-1:0] arid;
-  logic [AXI_ADDR_W-1:0] araddr;
-  logic [7:0] arlen;
-  logic [2:0] arsize;
-  logic [1:0] arburst;
-  logic arvalid;
-  logic arready;
-  logic [AXI_ID_W-1:0] rid;
-  logic [AXI_DATA_W-1:0] rdata;
-  logic [1:0] rresp;
-  logic rlast;
-  logic rvalid;
-  logic rready;
-  logic [AXI_ID_W-1:0] awid;
-  logic [AXI_ADDR_W-1:0] awaddr;
-  logic [7:0] awlen;
-  logic [2:0] awsize;
-  logic [1:0] awburst;
-  logic awvalid;
-  logic awready;
-  logic [AXI_DATA_W-1:0] wdata;
-  logic [AXI_STRB_W-1:0] wstrb;
-  logic wlast;
-  logic wvalid;
-  logic wready;
-  logic [AXI_ID_W-1:0] bid;
-  logic [1:0] bresp;
-  logic bvalid;
-  logic bready;
-
-  // unused side ports
-  logic dfetch_ready;
-  logic desc_valid;
-  logic [AXI_DATA_W-1:0] desc_data;
-  logic desc_last;
-  logic [1:0] desc_resp;
-  logic tw_wr_valid;
-  logic tw_wr_buf;
-  logic [1:0][LOG_ONCHIP-1:0] tw_wr_addr;
-  logic [1:0][FIELD_W-1:0] tw_wr_data;
-  logic swr_ready;
-  logic swr_done_valid;
-  logic [1:0] swr_done_resp;
 
   // job model
   logic [FIELD_W-1:0] source[];
@@ -114,16 +45,15 @@ module bnt_reversal_tb;
   longint unsigned last_progress;
   int unsigned aborted;
   int unsigned two_error_jobs;
-  int unsigned ar_count;
-  int unsigned aw_count;
 
-  bnt_seq_bitrev #(
+  bnt_reversal_harness #(
       .LOG_ONCHIP(LOG_ONCHIP),
       .FIELD_W   (FIELD_W),
       .MODULUS   (MODULUS)
-  ) u_bitrev (
+  ) u_harness (
       .i_clk          (clk),
       .i_rst_n        (rst_n),
+      .i_cycle        (cycle),
       .i_start        (start),
       .i_slot         (slot),
       .i_log_n        (log_n),
@@ -135,176 +65,9 @@ module bnt_reversal_tb;
       .o_done         (done),
       .o_status       (status),
       .o_ld_valid     (ld_valid),
-      .o_ld           (ld),
-      .i_ld_ready     (ld_ready),
-      .i_ld_done_valid(ld_done_valid),
-      .i_ld_done      (ld_done),
-      .o_st_valid     (st_valid),
-      .o_st           (st),
-      .i_st_ready     (st_ready),
-      .i_st_read_done (st_read_done),
-      .i_st_done_valid(st_done_valid),
-      .i_st_done      (st_done)
-  );
-
-  bnt_seq_first_error u_first_error (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .i_start       (start),
-      .i_start_slot  (slot),
-      .i_rd_err_valid(rd_err_valid),
-      .i_rd_err_slot (rd_err_slot),
-      .o_rd_err_first(rd_err_first),
-      .i_wr_err_valid(wr_err_valid),
-      .i_wr_err_slot (wr_err_slot),
-      .o_wr_err_first(wr_err_first)
-  );
-
-  bnt_dma_rd #(
-      .LOG_ONCHIP(LOG_ONCHIP),
-      .FIELD_W   (FIELD_W),
-      .MODULUS   (MODULUS)
-  ) u_dma_rd (
-      .i_clk          (clk),
-      .i_rst_n        (rst_n),
-      .o_axi_arid     (arid),
-      .o_axi_araddr   (araddr),
-      .o_axi_arlen    (arlen),
-      .o_axi_arsize   (arsize),
-      .o_axi_arburst  (arburst),
-      .o_axi_arvalid  (arvalid),
-      .i_axi_arready  (arready),
-      .i_axi_rid      (rid),
-      .i_axi_rdata    (rdata),
-      .i_axi_rresp    (rresp),
-      .i_axi_rlast    (rlast),
-      .i_axi_rvalid   (rvalid),
-      .o_axi_rready   (rready),
-      .i_dfetch_valid (1'b0),
-      .i_dfetch_addr  ('0),
-      .o_dfetch_ready (dfetch_ready),
-      .o_desc_valid   (desc_valid),
-      .o_desc_data    (desc_data),
-      .o_desc_last    (desc_last),
-      .o_desc_resp    (desc_resp),
-      .i_ld_valid     (ld_valid),
-      .i_ld           (ld),
-      .o_ld_ready     (ld_ready),
       .o_ld_done_valid(ld_done_valid),
-      .o_ld_done      (ld_done),
-      .o_err_valid    (rd_err_valid),
-      .o_err_slot     (rd_err_slot),
-      .i_err_first    (rd_err_first),
-      .o_sp_wr_valid  (sp_wr_valid),
-      .o_sp_wr_buf    (sp_wr_buf),
-      .o_sp_wr_addr   (sp_wr_addr),
-      .o_sp_wr_data   (sp_wr_data),
-      .o_tw_wr_valid  (tw_wr_valid),
-      .o_tw_wr_buf    (tw_wr_buf),
-      .o_tw_wr_addr   (tw_wr_addr),
-      .o_tw_wr_data   (tw_wr_data)
-  );
-
-  bnt_dma_wr #(
-      .LOG_ONCHIP(LOG_ONCHIP),
-      .FIELD_W   (FIELD_W)
-  ) u_dma_wr (
-      .i_clk           (clk),
-      .i_rst_n         (rst_n),
-      .o_axi_awid      (awid),
-      .o_axi_awaddr    (awaddr),
-      .o_axi_awlen     (awlen),
-      .o_axi_awsize    (awsize),
-      .o_axi_awburst   (awburst),
-      .o_axi_awvalid   (awvalid),
-      .i_axi_awready   (awready),
-      .o_axi_wdata     (wdata),
-      .o_axi_wstrb     (wstrb),
-      .o_axi_wlast     (wlast),
-      .o_axi_wvalid    (wvalid),
-      .i_axi_wready    (wready),
-      .i_axi_bid       (bid),
-      .i_axi_bresp     (bresp),
-      .i_axi_bvalid    (bvalid),
-      .o_axi_bready    (bready),
-      .i_st_valid      (st_valid),
-      .i_st            (st),
-      .o_st_ready      (st_ready),
-      .o_st_read_done  (st_read_done),
-      .o_st_done_valid (st_done_valid),
-      .o_st_done       (st_done),
-      .o_err_valid     (wr_err_valid),
-      .o_err_slot      (wr_err_slot),
-      .i_err_first     (wr_err_first),
-      .o_sp_rd_valid   (sp_rd_valid),
-      .o_sp_rd_buf     (sp_rd_buf),
-      .o_sp_rd_addr    (sp_rd_addr),
-      .i_sp_rd_data    (sp_rd_data),
-      .i_swr_valid     (1'b0),
-      .i_swr_addr      ('0),
-      .i_swr_data      ('0),
-      .o_swr_ready     (swr_ready),
-      .o_swr_done_valid(swr_done_valid),
-      .o_swr_done_resp (swr_done_resp)
-  );
-
-  bnt_spad #(
-      .LANES     (1),
-      .LOG_ONCHIP(LOG_ONCHIP),
-      .FIELD_W   (FIELD_W)
-  ) u_spad (
-      .i_clk      (clk),
-      .i_rst_n    (rst_n),
-      .i_cmp_buf  (1'b0),
-      .i_crd_valid('0),
-      .i_crd_addr ('0),
-      .o_crd_data (crd_data),
-      .i_cwr_valid('0),
-      .i_cwr_addr ('0),
-      .i_cwr_data ('0),
-      .i_dwr_valid(sp_wr_valid),
-      .i_dwr_buf  (sp_wr_buf),
-      .i_dwr_addr (sp_wr_addr),
-      .i_dwr_data (sp_wr_data),
-      .i_drd_valid(sp_rd_valid),
-      .i_drd_buf  (sp_rd_buf),
-      .i_drd_addr (sp_rd_addr),
-      .o_drd_data (sp_rd_data)
-  );
-
-  bnt_axi_mem u_mem (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_cycle      (cycle),
-      .i_axi_awid   (awid),
-      .i_axi_awaddr (awaddr),
-      .i_axi_awlen  (awlen),
-      .i_axi_awsize (awsize),
-      .i_axi_awburst(awburst),
-      .i_axi_awvalid(awvalid),
-      .o_axi_awready(awready),
-      .i_axi_wdata  (wdata),
-      .i_axi_wstrb  (wstrb),
-      .i_axi_wlast  (wlast),
-      .i_axi_wvalid (wvalid),
-      .o_axi_wready (wready),
-      .o_axi_bid    (bid),
-      .o_axi_bresp  (bresp),
-      .o_axi_bvalid (bvalid),
-      .i_axi_bready (bready),
-      .i_axi_arid   (arid),
-      .i_axi_araddr (araddr),
-      .i_axi_arlen  (arlen),
-      .i_axi_arsize (arsize),
-      .i_axi_arburst(arburst),
-      .i_axi_arvalid(arvalid),
-      .o_axi_arready(arready),
-      .o_axi_rid    (rid),
-      .o_axi_rdata  (rdata),
-      .o_axi_rresp  (rresp),
-      .o_axi_rlast  (rlast),
-      .o_axi_rvalid (rvalid),
-      .i_axi_rready (rready)
+      .o_st_valid     (st_valid),
+      .o_st_done_valid(st_done_valid)
   );
 
   initial clk = 1'b1;
@@ -312,48 +75,10 @@ module bnt_reversal_tb;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (arvalid && arready) ar_count++;
-    if (awvalid && awready) aw_count++;
     if (!busy || ld_done_valid || st_done_valid) last_progress = cycle;
     if (rst_n && cycle - last_progress > WATCHDOG_CYCLES) begin
       $error("watchdog: no progress for %0d cycles", WATCHDOG_CYCLES);
       $finish;
-    end
-  end
-
-  // first error response of a job as seen at the ports, a read ahead of a write in one cycle
-  logic [AXI_ADDR_W-1:0] ar_addr_by_id[1 << AXI_ID_W];
-  logic [AXI_ADDR_W-1:0] aw_addr_queue[$];
-  bit port_error_seen;
-  job_status_t port_error;
-  int unsigned port_errors;
-
-  always @(posedge clk) begin
-    if (arvalid && arready) ar_addr_by_id[arid] = araddr;
-    if (awvalid && awready) aw_addr_queue.push_back(awaddr);
-    if (rvalid && rready && rresp[1]) begin
-      port_errors++;
-      if (!port_error_seen) begin
-        port_error_seen = 1'b1;
-        port_error = '0;
-        port_error.code = ST_AXI_ERROR;
-        port_error.axi_resp = rresp;
-        port_error.err_addr = ar_addr_by_id[rid];
-      end
-    end
-    if (bvalid && bready) begin
-      if (bresp[1]) begin
-        port_errors++;
-        if (!port_error_seen) begin
-          port_error_seen = 1'b1;
-          port_error = '0;
-          port_error.code = ST_AXI_ERROR;
-          port_error.axi_write = 1'b1;
-          port_error.axi_resp = bresp;
-          port_error.err_addr = aw_addr_queue[0];
-        end
-      end
-      void'(aw_addr_queue.pop_front());
     end
   end
 
@@ -385,7 +110,7 @@ module bnt_reversal_tb;
     logic [AXI_DATA_W-1:0] beat;
     logic [AXI_ADDR_W-1:0] addr;
     addr = base + 32 * longint'(i);
-    beat = u_mem.peek(addr);
+    beat = u_harness.u_mem.peek(addr);
     return beat[addr[5]*256+:256];
   endfunction
 
@@ -394,9 +119,9 @@ module bnt_reversal_tb;
     logic [AXI_DATA_W-1:0] beat;
     logic [AXI_ADDR_W-1:0] addr;
     addr = base + 32 * longint'(i);
-    beat = u_mem.peek(addr);
+    beat = u_harness.u_mem.peek(addr);
     beat[addr[5]*256+:256] = value;
-    u_mem.preload(addr, beat);
+    u_harness.u_mem.preload(addr, beat);
   endfunction
 
   // Vectors sit at random 256-byte offsets, some of them across a 4 GiB boundary, so the
@@ -411,7 +136,8 @@ module bnt_reversal_tb;
   endfunction
 
   function automatic void random_memory(input int unsigned percent);
-    u_mem.configure($urandom_range(150, 1), $urandom_range(60, 1), percent, 1'b1, $urandom());
+    u_harness.u_mem.configure($urandom_range(150, 1), $urandom_range(60, 1), percent, 1'b1,
+                              $urandom());
   endfunction
 
   // job driver, the status is checked by the caller
@@ -457,14 +183,12 @@ module bnt_reversal_tb;
   task automatic check_drained();
     int unsigned ars;
     int unsigned aws;
-    if (u_mem.read_bursts.size() != 0 || u_mem.write_addrs.size() != 0 ||
-        u_mem.write_resps.size() != 0 || u_mem.write_beats.size() != 0 || bvalid) begin
-      error("bus transactions outstanding after the done pulse");
-    end
-    ars = ar_count;
-    aws = aw_count;
+    if (u_harness.bus_busy()) error("bus transactions outstanding after the done pulse");
+    ars = u_harness.ar_count;
+    aws = u_harness.aw_count;
     repeat (QUIET_CYCLES) @(posedge clk);
-    if (ar_count != ars || aw_count != aws) error("bus traffic after the done pulse");
+    if (u_harness.ar_count != ars || u_harness.aw_count != aws)
+      error("bus traffic after the done pulse");
     if (ld_valid || st_valid) error("request after the done pulse");
   endtask
 
@@ -566,9 +290,9 @@ module bnt_reversal_tb;
     lo = (write ? to : from) + 32 * longint'(first);
     hi = lo + 32 * longint'($urandom_range(3)) + 31;
     resp = chance(50) ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
-    u_mem.add_error(lo, hi, write, resp);
+    u_harness.u_mem.add_error(lo, hi, write, resp);
     run_job(n, from, to, 1'b1, 0, result, cycles);
-    u_mem.clear_errors();
+    u_harness.u_mem.clear_errors();
     // the reported burst is a group row that touches the faulty range
     if (result.code != ST_AXI_ERROR || result.axi_write != write || result.axi_resp != resp ||
         result.index != 0 || (result.err_addr - (write ? to : from)) % ROW_BYTES != 0 ||
@@ -588,30 +312,35 @@ module bnt_reversal_tb;
     logic [AXI_ADDR_W-1:0] to;
     logic [AXI_ADDR_W-1:0] read_lo;
     logic [AXI_ADDR_W-1:0] write_lo;
+    logic [1:0] read_resp;
+    logic [1:0] write_resp;
     job_status_t result;
+    job_status_t first_error;
     longint unsigned cycles;
     int unsigned lowest;
     from = place(0, n, 1'b0);
     to   = place(1, n, 1'b0);
     fill_source(from, n, 0, lowest);
     random_memory(20);
-    read_lo  = from + 32 * longint'($urandom_range((1 << n) - 1, (1 << n) / 2));
-    write_lo = to + 32 * longint'($urandom_range((1 << n) / 2));
-    u_mem.add_error(read_lo, read_lo + 31, 1'b0, chance(50) ? AXI_RESP_SLVERR : AXI_RESP_DECERR);
-    u_mem.add_error(write_lo, write_lo + 31, 1'b1, chance(50) ? AXI_RESP_SLVERR : AXI_RESP_DECERR);
-    port_error_seen = 1'b0;
-    port_errors = 0;
+    read_lo   = from + 32 * longint'($urandom_range((1 << n) - 1, (1 << n) / 2));
+    write_lo  = to + 32 * longint'($urandom_range((1 << n) / 2));
+    read_resp = chance(50) ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
+    u_harness.u_mem.add_error(read_lo, read_lo + 31, 1'b0, read_resp);
+    write_resp = chance(50) ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
+    u_harness.u_mem.add_error(write_lo, write_lo + 31, 1'b1, write_resp);
+    u_harness.clear_port_errors();
     run_job(n, from, to, 1'b1, 0, result, cycles);
-    u_mem.clear_errors();
-    if (!port_error_seen) error("two errors: no error response at the ports");
-    else if (result != port_error) begin
+    u_harness.u_mem.clear_errors();
+    first_error = u_harness.port_error;
+    if (!u_harness.port_error_seen) error("two errors: no error response at the ports");
+    else if (result != first_error) begin
       error($sformatf(
-            "two errors, log_n %0d: status %p, first at the ports %p", n, result, port_error));
+            "two errors, log_n %0d: status %p, first at the ports %p", n, result, first_error));
     end
-    if (port_errors > 1) two_error_jobs++;
+    if (u_harness.port_errors > 1) two_error_jobs++;
     check_drained();
-    $display("log_n %0d two errors: %0d error responses, reported %s at %h", n, port_errors,
-             result.axi_write ? "write" : "read", result.err_addr);
+    $display("log_n %0d two errors: %0d error responses, reported %s at %h", n,
+             u_harness.port_errors, result.axi_write ? "write" : "read", result.err_addr);
   endtask
 
   task automatic case_stop(input int unsigned n);
@@ -646,7 +375,7 @@ module bnt_reversal_tb;
     int unsigned lowest;
     from = place(0, n, 1'b0);
     fill_source(from, n, 0, lowest);
-    u_mem.configure(150, write_latency, stall_percent, 1'b1, $urandom());
+    u_harness.u_mem.configure(150, write_latency, stall_percent, 1'b1, $urandom());
     run_job(n, from, from, 1'b0, 0, result, cycles);
     if (result != job_status_t'{code: ST_DONE, default: '0})
       error($sformatf("rate: status %p", result));
@@ -663,8 +392,6 @@ module bnt_reversal_tb;
     cycle = 0;
     errors = 0;
     jobs = 0;
-    ar_count = 0;
-    aw_count = 0;
     start = 1'b0;
     slot = '0;
     log_n = '0;
@@ -706,8 +433,8 @@ module bnt_reversal_tb;
       if (aborted == 0) error("no stop ended a job as aborted");
     end
 
-    if (u_mem.protocol_errors != 0)
-      error($sformatf("%0d bus protocol errors", u_mem.protocol_errors));
+    if (u_harness.u_mem.protocol_errors != 0)
+      error($sformatf("%0d bus protocol errors", u_harness.u_mem.protocol_errors));
     if (errors != 0) $error("reversal test failed, %0d errors", errors);
     else $display("reversal test passed, %0d jobs", jobs);
     $finish;

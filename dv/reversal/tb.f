@@ -6,4 +6,5 @@
 ../../rtl/seq/bnt_seq_first_error.sv
 ../tb/bnt_tb_pkg.sv
 ../tb/bnt_axi_mem.sv
+bnt_reversal_harness.sv
 bnt_reversal_tb.sv
