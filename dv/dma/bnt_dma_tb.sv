@@ -413,7 +413,7 @@ module bnt_dma_tb;
     return chance(50) ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
   endfunction
 
-  // a region starts at a random beat of a page, so bursts meet 4 KiB boundaries at every offset.
+  // a region starts at a random beat of a page, so bursts meet 4 KiB boundaries at every offset
   function automatic logic [AXI_ADDR_W-1:0] allocate(input longint unsigned bytes);
     logic [AXI_ADDR_W-1:0] base;
     base = next_region + 64 * $urandom_range(63);
@@ -869,6 +869,7 @@ module bnt_dma_tb;
   endtask
 
   // request layout, drawn at random
+
   // a tile request other than a full column batch
   function automatic bit is_group(input transfer_t req);
     return req.tile && (req.tile_shrink != 0 || req.spad_base != 0 || req.bitrev ||
@@ -1148,6 +1149,7 @@ module bnt_dma_tb;
   endtask
 
   // back-to-back stores
+
   // a square bitrev group of 32 beats, the store of the bit-reversal pass at LOG_ONCHIP 7 and up
   function automatic void plan_rate_group(inout transfer_t req);
     req.tile = 1'b1;

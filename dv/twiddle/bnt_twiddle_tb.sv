@@ -222,8 +222,8 @@ module bnt_twiddle_tb;
     end
   endtask
 
-  // One group of reads. Lanes read an aligned run of entries, which sit in distinct banks;
-  // in the mixed pattern some lanes idle and some repeat lane 0's entry.
+  // One group of reads. Lanes read an aligned run of entries, which sit in distinct banks. In the
+  // mixed pattern some lanes idle and some repeat the entry of lane 0.
   task automatic read_group(input bit buffer, input int unsigned base, input bit mixed);
     @(posedge clk);
     rd_buf <= buffer;
