@@ -222,8 +222,8 @@ module bnt_twiddle_tb;
     end
   endtask
 
-  // One group of reads. Lanes read an aligned run of entries, which sit in distinct banks;
-  // in the mixed pattern some lanes idle and some repeat lane 0's entry.
+  // One group of reads. Lanes read an aligned run of entries, which sit in distinct banks. In the
+  // mixed pattern some lanes idle and some repeat the entry of lane 0.
   task automatic read_group(input bit buffer, input int unsigned base, input bit mixed);
     @(posedge clk);
     rd_buf <= buffer;
@@ -259,10 +259,10 @@ module bnt_twiddle_tb;
   function automatic tw_req_t request_of(input int unsigned index);
     logic [31:0] control;
     logic [31:0] stream;
+    tw_req_t request;
     control = control_mem[index];
-    stream  = stream_mem[index];
-    return
-    '{
+    stream = stream_mem[index];
+    request = '{
         slot: control[1:0],
         root: root_mem[index],
         log_n: control[6:2],
@@ -280,8 +280,8 @@ module bnt_twiddle_tb;
         factor_in_stage: control[12],
         factor_squares: control[17:13],
         stream_coset: control[18]
-    }
-    ;
+    };
+    return request;
   endfunction
 
   function automatic int unsigned table_bits_of(input int unsigned index);
