@@ -66,8 +66,8 @@ The smaller builds used in verification take the following primes.
 The largest transform of a build is 2^MAX_LOG_N points, where MAX_LOG_N is
 the smallest of 24, the two-adicity of MODULUS-1 and 3 x LOG_ONCHIP - 6.
 Transforms of up to 2^LOG_ONCHIP points are resident, and larger ones are
-four-step transforms through memory. The value of a build is readable in
-the ``CAPS`` register, which software must use.
+four-step transforms through memory. Each build reports MAX_LOG_N in the
+``CAPS`` register, and software must take the limit from there.
 
 Ports
 -----
@@ -76,7 +76,7 @@ Ports
    :header-rows: 1
 
    * - Port
-     - Dir
+     - Direction
      - Width
      - Description
    * - ``i_clk``
@@ -212,8 +212,7 @@ drives ``o_pready``, ``o_axi_arvalid``, ``o_axi_awvalid``,
 Reset returns every register to the value in the register table, empties
 the queue and abandons every job and bus transaction. Scratchpad and
 twiddle memory contents are not cleared, and nothing reads them before
-they are written. Because the block has a single clock domain, a reset
-always resets all of it.
+they are written.
 
 The AXI interconnect and the memory must be reset together with the block,
 because responses to requests issued before the reset are not recognised.
@@ -539,7 +538,7 @@ input. Let ``w`` be the element whose Montgomery form is ``ROOT`` and
 
 For an inverse job software supplies the inverse root and the inverse
 coset generator, so an inverse job with the inverse root and generator of a
-forward job returns that job's input exactly. The block never inverts a
+forward job returns the input of the forward job. The block never inverts a
 field element. N^-1 is built into the block.
 
 The layout selects the order of the transform side of the data.
@@ -665,9 +664,9 @@ A job's status is written only after every data write of the job has its
 B response. ``RING_TAIL`` advances past a job when its status write has an
 OKAY response.
 
-Up to three jobs are in flight. The block may start reading a job's
-source while earlier jobs are still running, with the following limits
-(the range of a vector is its address up to its address plus 32 x N bytes).
+The block may start reading the source of a job while earlier jobs are
+still running, within the following limits (the range of a vector is its
+address up to its address plus 32 x N bytes).
 
 - A job whose source range, or second source range, overlaps the
   destination range of an earlier job in flight issues no read of that
@@ -760,7 +759,7 @@ starts at element 2^T x rev(m), where rev reverses LOG_N - 2 x T bits, so
 every element moves to its bit-reversed index. After a forward job the pass
 reads and writes the destination in place. Before an inverse job it reads
 the source and writes the destination, and the first transform pass then
-reads the destination, so the source is read exactly once in both layouts.
+reads the destination, so the source is read once in both layouts.
 
 A coset transform above 2^LOG_ONCHIP points gives the results of the
 arithmetic table. The coset factors are applied in the pass over the
