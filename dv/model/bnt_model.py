@@ -1,4 +1,4 @@
-"""Transaction-level reference model of the Bandoneon-NTT block, written from doc/interface.rst."""
+"""Transaction-level reference model of the Bandoneon-NTT block, written from the interface specification."""
 
 from dataclasses import dataclass, field
 
