@@ -43,7 +43,8 @@ FORMAL_SIM_PARAMS_cmdq.ring4 := -GRING_SIZE=4
 FORMAL_SIM_PARAMS_cmdq.ring9 := -GRING_SIZE=9
 
 FORMAL_SIM_FILES_seq := rtl/bnt_pkg.sv rtl/common/bnt_fifo.sv rtl/seq/bnt_seq_bitrev.sv \
-  rtl/seq/bnt_seq_fourstep_req.sv rtl/seq/bnt_seq_fourstep.sv rtl/seq/bnt_seq_first_error.sv \
+  rtl/seq/bnt_seq_fourstep_req.sv rtl/seq/bnt_seq_fourstep_batches.sv \
+  rtl/seq/bnt_seq_fourstep.sv rtl/seq/bnt_seq_first_error.sv \
   rtl/seq/bnt_seq_resident.sv rtl/seq/bnt_seq.sv formal/seq/bnt_seq_formal.sv \
   formal/seq/bnt_seq_formal_sva.sv formal/seq/bnt_seq_formal_tb.sv
 FORMAL_SIM_TOP_seq := bnt_seq_formal_tb

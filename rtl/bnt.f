@@ -8,6 +8,7 @@ csr/bnt_csr.sv
 cmdq/bnt_cmd_queue.sv
 seq/bnt_seq_bitrev.sv
 seq/bnt_seq_fourstep_req.sv
+seq/bnt_seq_fourstep_batches.sv
 seq/bnt_seq_fourstep.sv
 seq/bnt_seq_first_error.sv
 seq/bnt_seq_resident.sv

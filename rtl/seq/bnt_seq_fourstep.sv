@@ -50,7 +50,6 @@ module bnt_seq_fourstep
     input  dma_done_t i_st_done
 );
 
-  localparam int unsigned LO = LOG_ONCHIP;
   localparam int unsigned MAX_LOG_N = max_log_n(MODULUS, LOG_ONCHIP);
   localparam int unsigned BATCH_W = MAX_LOG_N > LOG_ONCHIP ? MAX_LOG_N - LOG_ONCHIP + 1 : 2;
   localparam logic [MAX_LOG_N_LIMIT:0][255:0] NINV = ninv_table(MODULUS, FIELD_W);
@@ -89,25 +88,17 @@ module bnt_seq_fourstep
   logic        [           1:0] last_axis_r;
 
 
-  // batch counters of the current pass
-  batch_t                       ld_batch_r;
-  batch_t                       cmp_batch_r;
-  batch_t                       cmp_count_r;
-  batch_t                       st_batch_r;
-  batch_t                       st_count_r;
-
-  // buffer owners
-  logic        [           1:0] ld_own_r;
-  logic        [           1:0] data_r;
-  logic        [           1:0] cmp_own_r;
-  logic        [           1:0] res_r;
-  logic        [           1:0] st_own_r;
-  logic                         ld_done_buf_r;
-  logic                         ld_half_r;
-  logic                         read_buf_r;
-  logic                         cmp_buf_r;
-  logic        [           2:0] ld_flight_r;
-  logic        [           1:0] st_flight_r;
+  // batches of the current pass
+  batch_t                       ld_batch;
+  logic                         cmp_buf;
+  batch_t                       st_batch;
+  logic                         ld_valid;
+  logic                         ld_second;
+  logic                         cmp_valid;
+  logic                         st_valid;
+  logic                         computed;
+  logic                         stored;
+  logic                         cmp_idle;
 
   // twiddle tables
   logic        [           1:0] tw_next_r;
@@ -128,12 +119,8 @@ module bnt_seq_fourstep
 
   logic                         tw_req_valid_r;
   tw_req_t                      tw_req;
-  logic                         ld_valid_r;
-  logic                         ld_second_r;
   dma_req_t                     ld_req;
-  logic                         cmp_valid_r;
   cmp_req_t                     cmp_req;
-  logic                         st_valid_r;
   dma_req_t                     st_req;
   logic                         cancel_r;
   logic                         result_valid_r;
@@ -157,13 +144,9 @@ module bnt_seq_fourstep
   logic                         stop_loads;
   logic                         stop_work;
   logic                         tables_ok;
-  logic                         ld_free;
   logic                         ld_go;
-  logic                         ld_fire;
   logic                         cmp_go;
-  logic                         cmp_fire;
   logic                         st_go;
-  logic                         st_fire;
   logic                         tw_go;
   logic                         tw_fire;
   logic                         ld_error;
@@ -196,25 +179,10 @@ module bnt_seq_fourstep
   assign stop_work = stop_loads || drop_r;
   assign tables_ok = tw_ok_r && !tw_wait_r && tw_pass_r == pass_r;
 
-  // A load may only overwrite a buffer whose compute and store reads are over. Once the job
-  // drops its results, loaded data that waits for a compute may be overwritten as well.
-  assign ld_free = !ld_own_r[ld_batch_r[0]] && !cmp_own_r[ld_batch_r[0]] &&
-      !st_own_r[ld_batch_r[0]] && (drop_r || (!data_r[ld_batch_r[0]] && !res_r[ld_batch_r[0]]));
-  assign ld_go = run && !stop_loads && !ld_valid_r && ld_batch_r != batches_r && ld_free;
-  assign ld_fire = ld_valid_r && i_ld_ready;
-
-  assign cmp_go = run && !stop_work && !cmp_valid_r && cmp_own_r == '0 &&
-      cmp_batch_r != batches_r && data_r[cmp_batch_r[0]] && tables_ok;
-  assign cmp_fire = cmp_valid_r && i_cmp_ready;
-
-  assign st_go = run && !stop_work && !st_valid_r && st_batch_r != batches_r &&
-      res_r[st_batch_r[0]];
-  assign st_fire = st_valid_r && i_st_ready;
-
   // the next pass's stage tables go into the stage buffer once the last compute is done
   assign tw_go = state_r != FS_IDLE && !pointwise_r && !stop_work && !tw_req_valid_r &&
       !tw_wait_r && tw_next_r != last_axis_r &&
-      (tw_next_r == 2'd0 || (run && tw_next_r == pass_r + 2'd1 && cmp_count_r == batches_r));
+      (tw_next_r == 2'd0 || (run && tw_next_r == pass_r + 2'd1 && computed));
   assign tw_fire = tw_req_valid_r && i_tw_req_ready;
 
   // done events go to the bit-reversal pass while it runs
@@ -235,13 +203,9 @@ module bnt_seq_fourstep
   // bit-reversal pass, read the job's own results.
   assign ld_nc = ld_done_valid && i_ld_done.status.code == ST_NON_CANONICAL && pass_r == '0 &&
       !reverse_first_r;
-  assign checked = ld_batch_r == batches_r && ld_own_r == '0;
-  assign data_idle = !ld_valid_r && ld_own_r == '0 && !cmp_valid_r && cmp_own_r == '0 &&
-      !st_valid_r && st_own_r == '0 && st_flight_r == '0;
   assign drained = data_idle && !tw_req_valid_r && !tw_wait_r;
   assign last_pass = pass_r == last_axis_r - 2'd1;
-  assign pass_done = !stop_work && st_count_r == batches_r && data_idle &&
-      (last_pass || tw_next_r == pass_r + 2'd2);
+  assign pass_done = !stop_work && stored && data_idle && (last_pass || tw_next_r == pass_r + 2'd2);
   assign finish = run && drained && (stop_loads || (drop_r && checked));
   assign root_ok = tw_ok_r && !tw_wait_r && tw_next_r != '0;
   assign ending = (state_r == FS_ROOT && stop_loads && drained) ||
@@ -354,96 +318,17 @@ module bnt_seq_fourstep
       reverse_first_r <= i_opcode == OP_INVERSE && !i_layout;
       reverse_last_r <= i_opcode == OP_FORWARD && !i_layout;
       log_n_r <= i_log_n;
-      last_axis_r <= i_opcode == OP_POINTWISE ? 2'd1 : i_log_n > LOG_N_W'(2 * LO - 3) ? 2'd3 : 2'd2;
+      last_axis_r <= i_opcode == OP_POINTWISE ? 2'd1 :
+          i_log_n > LOG_N_W'(2 * LOG_ONCHIP - 3) ? 2'd3 : 2'd2;
       src_r <= i_src;
       dst_r <= i_dst;
       src2_r <= i_src2;
       root_r <= i_root;
       gen_r <= i_coset_gen;
       ninv_r <= ninv(i_log_n);
-      batches_r <= batch_t'(1) << (i_log_n - LOG_N_W'(LO));
+      batches_r <= batch_t'(1) << (i_log_n - LOG_N_W'(LOG_ONCHIP));
     end
     if (state_r == FS_REPORT) result_r <= final_status;
-  end
-
-  // batches and buffer owners
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ld_batch_r <= '0;
-      cmp_batch_r <= '0;
-      cmp_count_r <= '0;
-      st_batch_r <= '0;
-      st_count_r <= '0;
-      ld_own_r <= '0;
-      data_r <= '0;
-      cmp_own_r <= '0;
-      res_r <= '0;
-      st_own_r <= '0;
-      ld_done_buf_r <= 1'b0;
-      ld_half_r <= 1'b0;
-      read_buf_r <= 1'b0;
-      ld_flight_r <= '0;
-      st_flight_r <= '0;
-    end else begin
-      if (state_r == FS_GEOMETRY) begin
-        ld_batch_r  <= '0;
-        cmp_batch_r <= '0;
-        cmp_count_r <= '0;
-        st_batch_r  <= '0;
-        st_count_r  <= '0;
-      end
-      if (i_start && state_r == FS_IDLE) begin
-        data_r <= '0;
-        res_r <= '0;
-        ld_done_buf_r <= 1'b0;
-        read_buf_r <= 1'b0;
-      end
-
-      if (ld_go) begin
-        ld_batch_r <= ld_batch_r + 1'b1;
-        ld_own_r[ld_batch_r[0]] <= 1'b1;
-        data_r[ld_batch_r[0]] <= 1'b0;
-        res_r[ld_batch_r[0]] <= 1'b0;
-      end
-      // A pointwise batch is loaded once both of its sources are in. An error or a
-      // non-canonical element in the first source has stopped computes by then.
-      if (ld_done_valid && pointwise_r && !ld_half_r) begin
-        ld_half_r <= 1'b1;
-      end else if (ld_done_valid) begin
-        ld_half_r <= 1'b0;
-        ld_own_r[ld_done_buf_r] <= 1'b0;
-        data_r[ld_done_buf_r] <= i_ld_done.status.code == ST_DONE;
-        ld_done_buf_r <= !ld_done_buf_r;
-      end
-      ld_flight_r <= ld_flight_r + 3'(ld_fire) - 3'(ld_done_valid);
-
-      if (cmp_go) begin
-        cmp_batch_r <= cmp_batch_r + 1'b1;
-        cmp_own_r[cmp_batch_r[0]] <= 1'b1;
-        data_r[cmp_batch_r[0]] <= 1'b0;
-      end
-      if (i_cmp_done) begin
-        cmp_count_r <= cmp_count_r + 1'b1;
-        cmp_own_r[cmp_buf_r] <= 1'b0;
-        res_r[cmp_buf_r] <= 1'b1;
-      end
-
-      if (st_go) begin
-        st_batch_r <= st_batch_r + 1'b1;
-        st_own_r[st_batch_r[0]] <= 1'b1;
-        res_r[st_batch_r[0]] <= 1'b0;
-      end
-      if (st_read_done) begin
-        st_own_r[read_buf_r] <= 1'b0;
-        read_buf_r <= !read_buf_r;
-      end
-      if (st_done_valid) st_count_r <= st_count_r + 1'b1;
-      st_flight_r <= st_flight_r + 2'(st_fire) - 2'(st_done_valid);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (cmp_go) cmp_buf_r <= cmp_batch_r[0];
   end
 
   // twiddle requests and outcome
@@ -499,25 +384,12 @@ module bnt_seq_fourstep
     end
   end
 
-  // request registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tw_req_valid_r <= 1'b0;
-      ld_valid_r <= 1'b0;
-      ld_second_r <= 1'b0;
-      cmp_valid_r <= 1'b0;
-      st_valid_r <= 1'b0;
     end else begin
       if (tw_go) tw_req_valid_r <= 1'b1;
       else if (tw_fire) tw_req_valid_r <= 1'b0;
-      if (ld_go) ld_valid_r <= 1'b1;
-      else if (ld_fire) ld_valid_r <= ld_second_r;
-      if (ld_go) ld_second_r <= pointwise_r;
-      else if (ld_fire) ld_second_r <= 1'b0;
-      if (cmp_go) cmp_valid_r <= 1'b1;
-      else if (cmp_fire) cmp_valid_r <= 1'b0;
-      if (st_go) st_valid_r <= 1'b1;
-      else if (st_fire) st_valid_r <= 1'b0;
     end
   end
 
@@ -526,12 +398,52 @@ module bnt_seq_fourstep
   assign o_tw_req_valid = tw_req_valid_r;
   assign o_tw_req = tw_req;
   assign o_tw_cancel = cancel_r;
-  assign o_ld_valid = reversing ? rev_ld_valid : ld_valid_r;
+  assign o_ld_valid = reversing ? rev_ld_valid : ld_valid;
   assign o_ld = reversing ? rev_ld : ld_req;
-  assign o_cmp_valid = cmp_valid_r;
+  assign o_cmp_valid = cmp_valid;
   assign o_cmp = cmp_req;
-  assign o_st_valid = reversing ? rev_st_valid : st_valid_r;
+  assign o_st_valid = reversing ? rev_st_valid : st_valid;
   assign o_st = reversing ? rev_st : st_req;
+
+  bnt_seq_fourstep_batches #(
+      .BATCH_W(BATCH_W)
+  ) u_batches (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_job_start    (i_start && state_r == FS_IDLE),
+      .i_pass_start   (state_r == FS_GEOMETRY),
+      .i_pointwise    (pointwise_r),
+      .i_batches      (batches_r),
+      .i_run          (run),
+      .i_stop_loads   (stop_loads),
+      .i_stop_work    (stop_work),
+      .i_drop         (drop_r),
+      .i_tables_ok    (tables_ok),
+      .o_ld_go        (ld_go),
+      .o_ld_valid     (ld_valid),
+      .o_ld_second    (ld_second),
+      .o_ld_batch     (ld_batch),
+      .i_ld_ready     (i_ld_ready),
+      .i_ld_done_valid(ld_done_valid),
+      .i_ld_done_code (i_ld_done.status.code),
+      .o_cmp_go       (cmp_go),
+      .o_cmp_valid    (cmp_valid),
+      .o_cmp_buf      (cmp_buf),
+      .i_cmp_ready    (i_cmp_ready),
+      .i_cmp_done     (i_cmp_done),
+      .o_st_go        (st_go),
+      .o_st_valid     (st_valid),
+      .o_st_batch     (st_batch),
+      .i_st_ready     (i_st_ready),
+      .i_st_buf       (st_req.buf_sel),
+      .i_st_read_done (st_read_done),
+      .i_st_done_valid(st_done_valid),
+      .o_computed     (computed),
+      .o_stored       (stored),
+      .o_checked      (checked),
+      .o_cmp_idle     (cmp_idle),
+      .o_idle         (data_idle)
+  );
 
   bnt_seq_fourstep_req #(
       .LOG_ONCHIP(LOG_ONCHIP),
@@ -560,12 +472,12 @@ module bnt_seq_fourstep
       .i_tw_pass      (tw_next_r),
       .i_tw_go        (tw_go),
       .i_ld_go        (ld_go),
-      .i_ld_second    (ld_fire && ld_second_r),
+      .i_ld_second    (ld_valid && i_ld_ready && ld_second),
       .i_cmp_go       (cmp_go),
       .i_st_go        (st_go),
-      .i_ld_batch     (ld_batch_r),
-      .i_cmp_buf      (cmp_batch_r[0]),
-      .i_st_batch     (st_batch_r),
+      .i_ld_batch     (ld_batch),
+      .i_cmp_buf      (cmp_buf),
+      .i_st_batch     (st_batch),
       .o_tw_req       (tw_req),
       .o_ld           (ld_req),
       .o_cmp          (cmp_req),
@@ -605,7 +517,7 @@ module bnt_seq_fourstep
   // assertions
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_start |-> state_r == FS_IDLE && i_log_n > LOG_N_W'(LO) &&
+      i_start |-> state_r == FS_IDLE && i_log_n > LOG_N_W'(LOG_ONCHIP) &&
       i_log_n <= LOG_N_W'(MAX_LOG_N));
 
   a_tw_req_stable :
@@ -632,26 +544,9 @@ module bnt_seq_fourstep
       o_st
   ));
 
-  a_load_buffer_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ld_go |-> !ld_own_r[ld_batch_r[0]] && !cmp_own_r[ld_batch_r[0]] &&
-      !st_own_r[ld_batch_r[0]]);
-
-  a_compute_after_load :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cmp_go |-> data_r[cmp_batch_r[0]] && !ld_own_r[cmp_batch_r[0]] && tables_ok);
-
-  a_store_after_compute :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      st_go |-> res_r[st_batch_r[0]] && !cmp_own_r[st_batch_r[0]]);
-
-  a_pass_after_stores :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ld_go && ld_batch_r == '0 |-> st_flight_r == '0 && !st_valid_r && st_own_r == '0);
-
   a_cancel_after_compute :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_tw_cancel |-> cmp_own_r == '0 && !cmp_valid_r && !tw_req_valid_r && !tw_wait_r);
+      o_tw_cancel |-> cmp_idle && !tw_req_valid_r && !tw_wait_r);
 
   a_cancel_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tw_cancel |=> !o_tw_cancel);
@@ -659,21 +554,6 @@ module bnt_seq_fourstep
   a_tw_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_tw_done_valid |-> tw_wait_r && !tw_req_valid_r);
-
-  a_ld_done_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ld_done_valid |-> ld_flight_r != '0 && ld_own_r[ld_done_buf_r]);
-
-  a_cmp_done_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cmp_done |-> cmp_own_r[cmp_buf_r] && !cmp_valid_r);
-
-  a_read_done_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      st_read_done |-> st_own_r[read_buf_r] && !(st_valid_r && st_req.buf_sel == read_buf_r));
-
-  a_st_done_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) st_done_valid |-> st_flight_r != '0);
 
   a_done_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -684,17 +564,12 @@ module bnt_seq_fourstep
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pointwise_r && state_r != FS_IDLE |-> !tw_req_valid_r && !tw_wait_r);
 
-  a_pointwise_both_loads :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cmp_go |-> !(ld_half_r && ld_done_buf_r == cmp_batch_r[0]));
-
-  a_second_load_pointwise :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ld_second_r |-> pointwise_r && ld_valid_r && !o_ld.to_twiddle);
+  a_second_load_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ld_second |-> !o_ld.to_twiddle);
 
   a_reverse_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      reversing |-> data_idle && !cmp_valid_r && !tw_req_valid_r);
+      reversing |-> data_idle && !cmp_valid && !tw_req_valid_r);
 
   a_reverse_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -43,7 +43,6 @@ module bnt_seq_fourstep_req
     output dma_req_t o_st
 );
 
-  localparam int unsigned LO = LOG_ONCHIP;
   localparam int unsigned COLUMN_LOG = LOG_ONCHIP - TILE_LOG_W;
   localparam logic [255:0] MONT_ONE = r_mod_p(MODULUS, FIELD_W);
   localparam logic [AXI_ADDR_W-1:0] TILE_BYTES = AXI_ADDR_W'(SLOT_BYTES << TILE_LOG_W);
@@ -109,15 +108,16 @@ module bnt_seq_fourstep_req
     if (i_geometry) begin
       column_r <= !i_pointwise && pass_axis != i_last_axis;
       coset_pass_r <= i_coset && pass_axis == 2'd1;
-      log_m_r <= i_pointwise ? LOG_N_W'(LO) : log_m_of(i_log_n, i_last_axis, pass_axis);
+      log_m_r <= i_pointwise ? LOG_N_W'(LOG_ONCHIP) : log_m_of(i_log_n, i_last_axis, pass_axis);
       pitch_r <= !i_pointwise && pass_axis != i_last_axis ? pitch_of(i_log_n, pass_axis) : '0;
     end
     // column batches move to the next block after 2^(pitch-3) batches, row batches every batch
     if (i_stride) begin
       wrap_mask_r <= column_r ? ~(~batch_t'(0) << (pitch_r - LOG_N_W'(TILE_LOG_W))) : '0;
       block_bytes_r <= AXI_ADDR_W'(SLOT_BYTES) <<
-          (column_r ? pitch_r + LOG_N_W'(COLUMN_LOG) : LOG_N_W'(LO));
-      block_elems_r <= INDEX_W'(1) << (column_r ? pitch_r + LOG_N_W'(COLUMN_LOG) : LOG_N_W'(LO));
+          (column_r ? pitch_r + LOG_N_W'(COLUMN_LOG) : LOG_N_W'(LOG_ONCHIP));
+      block_elems_r <= INDEX_W'(1) <<
+          (column_r ? pitch_r + LOG_N_W'(COLUMN_LOG) : LOG_N_W'(LOG_ONCHIP));
     end
   end
 
@@ -176,7 +176,7 @@ module bnt_seq_fourstep_req
         tw_req_r.stream_en <= 1'b1;
         tw_req_r.stream_squares <= LOG_N_W'(COLUMN_LOG) * LOG_N_W'(tw_axis - 2'd1);
         tw_req_r.stream_log_wrap <= pitch_of(i_log_n, tw_axis) - LOG_N_W'(TILE_LOG_W);
-        tw_req_r.stream_log_batches <= i_log_n - LOG_N_W'(LO);
+        tw_req_r.stream_log_batches <= i_log_n - LOG_N_W'(LOG_ONCHIP);
       end
     end
 
@@ -184,7 +184,7 @@ module bnt_seq_fourstep_req
       ld_req_r <= '0;
       ld_req_r.slot <= i_slot;
       ld_req_r.addr <= addr_r[LD];
-      ld_req_r.log_n <= LOG_N_W'(LO);
+      ld_req_r.log_n <= LOG_N_W'(LOG_ONCHIP);
       ld_req_r.buf_sel <= i_ld_batch[0];
       ld_req_r.tile <= column_r;
       ld_req_r.log_rows <= column_r ? LOG_N_W'(COLUMN_LOG) : '0;
@@ -199,7 +199,7 @@ module bnt_seq_fourstep_req
       cmp_req_r <= '0;
       cmp_req_r.slot <= i_slot;
       cmp_req_r.buf_sel <= i_cmp_buf;
-      cmp_req_r.log_n <= LOG_N_W'(LO);
+      cmp_req_r.log_n <= LOG_N_W'(LOG_ONCHIP);
       cmp_req_r.log_m <= log_m_r;
       cmp_req_r.dif <= i_forward;
       cmp_req_r.pre_scale <= column_r && !i_forward;
@@ -224,7 +224,7 @@ module bnt_seq_fourstep_req
       st_req_r <= '0;
       st_req_r.slot <= i_slot;
       st_req_r.addr <= addr_r[ST];
-      st_req_r.log_n <= LOG_N_W'(LO);
+      st_req_r.log_n <= LOG_N_W'(LOG_ONCHIP);
       st_req_r.buf_sel <= i_st_batch[0];
       st_req_r.tile <= column_r;
       st_req_r.log_rows <= column_r ? LOG_N_W'(COLUMN_LOG) : '0;
