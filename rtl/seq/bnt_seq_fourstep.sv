@@ -87,7 +87,6 @@ module bnt_seq_fourstep
   logic        [           1:0] pass_r;
   logic        [           1:0] last_axis_r;
 
-
   // batches of the current pass
   batch_t                       ld_batch;
   logic                         cmp_buf;
@@ -199,10 +198,13 @@ module bnt_seq_fourstep
   assign keep_ld_error = ld_error && (i_ld_done.first_error ||
       (!axi_err_r && !(st_error && i_st_done.first_error)));
   assign keep_st_error = st_error && !keep_ld_error && (i_st_done.first_error || !axi_err_r);
+
   // Only the pass that reads the source checks it. Later passes, and the first pass after a
   // bit-reversal pass, read the job's own results.
   assign ld_nc = ld_done_valid && i_ld_done.status.code == ST_NON_CANONICAL && pass_r == '0 &&
       !reverse_first_r;
+
+  // pass and job end
   assign drained = data_idle && !tw_req_valid_r && !tw_wait_r;
   assign last_pass = pass_r == last_axis_r - 2'd1;
   assign pass_done = !stop_work && stored && data_idle && (last_pass || tw_next_r == pass_r + 2'd2);
@@ -384,6 +386,7 @@ module bnt_seq_fourstep
     end
   end
 
+  // twiddle request valid
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tw_req_valid_r <= 1'b0;
@@ -393,6 +396,7 @@ module bnt_seq_fourstep
     end
   end
 
+  // outputs
   assign o_result_valid = result_valid_r;
   assign o_result = result_r;
   assign o_tw_req_valid = tw_req_valid_r;
@@ -405,6 +409,7 @@ module bnt_seq_fourstep
   assign o_st_valid = reversing ? rev_st_valid : st_valid;
   assign o_st = reversing ? rev_st : st_req;
 
+  // batches and buffer owners
   bnt_seq_fourstep_batches #(
       .BATCH_W(BATCH_W)
   ) u_batches (
@@ -445,6 +450,7 @@ module bnt_seq_fourstep
       .o_idle         (data_idle)
   );
 
+  // request fields
   bnt_seq_fourstep_req #(
       .LOG_ONCHIP(LOG_ONCHIP),
       .FIELD_W   (FIELD_W),

@@ -200,6 +200,7 @@ module bnt_seq_fourstep_batches
     end
   end
 
+  // outputs
   assign o_ld_go = ld_go;
   assign o_ld_valid = ld_valid_r;
   assign o_ld_second = ld_second_r;

@@ -211,6 +211,7 @@ module bnt_seq_resident
   assign st_fire = st_valid_r && i_st_ready;
   assign done_slot = i_st_done.slot;
 
+  // failed job status
   always_comb begin
     error_status = status_r[cmp_slot];
     if (bad_root_r[cmp_slot]) begin
@@ -434,7 +435,8 @@ module bnt_seq_resident
       tw_req_r.stage_buf <= claim_coset_job ? 1'b0 : tw_first_free;
       tw_req_r.factor_en <= claim_coset_job;
       tw_req_r.factor_buf <= claim_coset_job ? 1'b1 : tw_first_free;
-      tw_req_r.factor_start <= claim_opcode_r == OP_FORWARD ? MONT_ONE : NINV[claim_log_n_r[SIZE_W-1:0]];
+      tw_req_r.factor_start <= claim_opcode_r == OP_FORWARD ? MONT_ONE :
+          NINV[claim_log_n_r[SIZE_W-1:0]];
       tw_req_r.factor_step <= claim_gen_r;
       tw_req_r.factor_bitrev <= claim_opcode_r == OP_FORWARD && !claim_layout_r;
       tw_req_r.pre_squares <= '0;
