@@ -37,8 +37,11 @@ Units
        order, scratchpad and twiddle buffer ownership, write order between
        jobs, error priority, abort
    * - ``bnt_seq_fourstep``
-     - passes and batches of four-step transforms and chunked pointwise
-       jobs, their errors and drains
+     - passes of four-step transforms and chunked pointwise jobs, their
+       twiddle tables, errors and drains
+   * - ``bnt_seq_fourstep_batches``
+     - load, compute and store issue of the batches of a pass, and the
+       owners of the two scratchpad buffers
    * - ``bnt_seq_bitrev``
      - bit-reversal pass of layout 0 jobs above 2^LOG_ONCHIP points
    * - ``bnt_dma_rd``

@@ -505,8 +505,8 @@ Known issues
 
 * The sequencer harness hands the sequencer resident jobs only, so the
   four-step controller inside ``bnt_seq`` has no proof. Its ordering and
-  buffer rules are checked by the assertions of ``bnt_seq_fourstep`` in
-  every top-level case.
+  buffer rules are checked by the assertions of ``bnt_seq_fourstep`` and
+  ``bnt_seq_fourstep_batches`` in every top-level case.
 
 * The multiplier chain rests on the Karatsuba identity and on the
   linearity of the merge, which are algebra, not solver results. The

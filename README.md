@@ -301,9 +301,8 @@ and was not repeated.
 - The write DMA keeps at most three stores open, because the four-step
   controller counts stores in flight in two bits. A fourth open store would
   shorten the bit-reversal pass by about 9% at 150-cycle write responses.
-- `rtl/dma/bnt_dma_wr.sv` holds about 660 lines and
-  `rtl/seq/bnt_seq_fourstep.sv` about 620, counting assertions, above the
-  600 that a file should keep to.
+- `rtl/dma/bnt_dma_wr.sv` holds about 660 lines, counting assertions,
+  above the 600 that a file should keep to.
 - Rows 62 and 64 of `mutants/table.csv` are neither killed, proved
   equivalent nor waived. They are listed with their reasons in
   `mutants/unresolved.csv`. The proof of row 62 is not decided, and that of
