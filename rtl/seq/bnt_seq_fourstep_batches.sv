@@ -218,6 +218,16 @@ module bnt_seq_fourstep_batches
   assign o_idle = data_idle;
 
   // assertions
+  a_ld_valid_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ld_valid_r && !i_ld_ready |=> ld_valid_r);
+
+  a_cmp_valid_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cmp_valid_r && !i_cmp_ready |=> cmp_valid_r);
+
+  a_st_valid_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) st_valid_r && !i_st_ready |=> st_valid_r);
+
   a_load_buffer_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ld_go |-> !ld_own_r[ld_batch_r[0]] && !cmp_own_r[ld_batch_r[0]] &&
