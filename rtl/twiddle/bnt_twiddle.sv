@@ -440,19 +440,37 @@ module bnt_twiddle
   end
 
   always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      top_r <= '0;
+      squares_r <= '0;
+      factor_phase_r <= 1'b0;
+      rounds_r <= '0;
+      round_r <= '0;
+      round_bit_r <= '0;
+      k_r <= '0;
+      init_pending_r <= 1'b0;
+      round_open_r <= 1'b0;
+      copy_dst_r <= '0;
+      copy_src_r <= '0;
+      copy_stride_r <= '0;
+    end else begin
+      top_r <= top_nxt;
+      squares_r <= squares_nxt;
+      factor_phase_r <= factor_phase_nxt;
+      rounds_r <= rounds_nxt;
+      round_r <= round_nxt;
+      round_bit_r <= round_bit_nxt;
+      k_r <= k_nxt;
+      init_pending_r <= init_pending_nxt;
+      round_open_r <= round_open_nxt;
+      copy_dst_r <= copy_dst_nxt;
+      copy_src_r <= copy_src_nxt;
+      copy_stride_r <= copy_stride_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (accept) req_r <= i_req;
-    top_r <= top_nxt;
-    squares_r <= squares_nxt;
-    factor_phase_r <= factor_phase_nxt;
-    rounds_r <= rounds_nxt;
-    round_r <= round_nxt;
-    round_bit_r <= round_bit_nxt;
-    k_r <= k_nxt;
-    init_pending_r <= init_pending_nxt;
-    round_open_r <= round_open_nxt;
-    copy_dst_r <= copy_dst_nxt;
-    copy_src_r <= copy_src_nxt;
-    copy_stride_r <= copy_stride_nxt;
   end
 
   always_ff @(posedge i_clk) begin

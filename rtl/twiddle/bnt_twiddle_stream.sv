@@ -334,6 +334,7 @@ module bnt_twiddle_stream
       since_issue_r <= GAP_W'(TW_DEP_GAP);
       since_round_r <= GAP_W'(TW_DEP_GAP);
       issue_valid_r <= 1'b0;
+      issue_power_read_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
       if (o_issue) since_issue_r <= '0;
@@ -341,26 +342,38 @@ module bnt_twiddle_stream
       if (round_start) since_round_r <= '0;
       else if (since_round_r != GAP_W'(TW_DEP_GAP)) since_round_r <= since_round_r + 1'b1;
       issue_valid_r <= o_issue;
+      issue_power_read_r <= o_issue && power_read;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    squares_r <= squares_nxt;
-    chain_r <= chain_nxt;
-    transform_r <= transform_nxt;
-    entry_half_r <= entry_half_nxt;
-    round_r <= round_nxt;
-    k_r <= k_nxt;
-    square_pending_r <= square_pending_nxt;
-    round_open_r <= round_open_nxt;
-    batch_r <= batch_nxt;
+    if (!i_rst_n) begin
+      squares_r <= '0;
+      chain_r <= '0;
+      transform_r <= '0;
+      entry_half_r <= 1'b0;
+      round_r <= '0;
+      k_r <= '0;
+      square_pending_r <= 1'b0;
+      round_open_r <= 1'b0;
+      batch_r <= '0;
+    end else begin
+      squares_r <= squares_nxt;
+      chain_r <= chain_nxt;
+      transform_r <= transform_nxt;
+      entry_half_r <= entry_half_nxt;
+      round_r <= round_nxt;
+      k_r <= k_nxt;
+      square_pending_r <= square_pending_nxt;
+      round_open_r <= round_open_nxt;
+      batch_r <= batch_nxt;
+    end
   end
 
   // operands
   always_ff @(posedge i_clk) begin
     issue_sel_a_r <= sel_a;
     issue_sel_b_r <= sel_b;
-    issue_power_read_r <= o_issue && power_read;
     issue_power_raddr_r <= power_raddr;
     issue_tag_r <= o_issue_tag;
     p1_sel_a_r <= issue_sel_a_r;
