@@ -311,7 +311,10 @@ module bnt_agen
   end
 
   always_ff @(posedge i_clk) begin
-    if (accept) begin
+    if (!i_rst_n) begin
+      gen_layout_r <= '0;
+      gen_prev_mask_r <= '0;
+    end else if (accept) begin
       gen_layout_r <= layout_of(i_cmp, '0);
     end else if (gen_active_r && candidate_load && gen_group_r == gen_layout_r.last_group) begin
       gen_layout_r <= layout_of(req_r, gen_pass_r + PASS_W'(1'b1));
@@ -346,7 +349,9 @@ module bnt_agen
   end
 
   always_ff @(posedge i_clk) begin
-    if (accept) begin
+    if (!i_rst_n) begin
+      retire_last_r <= '0;
+    end else if (accept) begin
       retire_last_r <= layout_of(i_cmp, '0).last_group;
     end else if (retire && retire_group_r == retire_last_r) begin
       retire_last_r <= layout_of(req_r, retire_pass_r + PASS_W'(1'b1)).last_group;
@@ -373,7 +378,8 @@ module bnt_agen
   end
 
   always_ff @(posedge i_clk) begin
-    if (candidate_load) candidate_r <= gen_group;
+    if (!i_rst_n) candidate_r <= '0;
+    else if (candidate_load) candidate_r <= gen_group;
   end
 
   // factor table handshake, released once the last read of the pass has its data
@@ -607,6 +613,11 @@ module bnt_agen
   assert property (@(posedge i_clk) disable iff (!i_rst_n) retire |-> i_lane_valid[0]);
   a_no_retire_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) retire |-> busy_r);
+  a_cmp_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cmp_valid && !o_cmp_ready |=> i_cmp_valid && $stable(
+      i_cmp
+  ));
   a_log_m_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       accept && !i_cmp.skip_stages |-> i_cmp.log_m <= i_cmp.log_n);
