@@ -55,8 +55,6 @@ module bnt_dma_wr
   localparam logic [AXI_ID_W-1:0] STATUS_ID = AXI_ID_W'(1);
   localparam int unsigned BEAT_W = LOG_ONCHIP;
   localparam int unsigned BEAT_ELEMS = ELEMS_PER_BEAT;
-  localparam int unsigned SKID_DEPTH = 4;
-  localparam int unsigned SKID_COUNT_W = $clog2(SKID_DEPTH + 1);
   localparam int unsigned QUEUE_DEPTH = 4;
   // Write responses are tracked for 32 bursts, so four-beat tile bursts keep W busy while
   // the B latency stays below about 120 cycles.
@@ -81,7 +79,7 @@ module bnt_dma_wr
     logic [BEAT_W-1:0] beat;
   } burst_t;
 
-  // what the done of a store needs
+  // store fields kept for the done
   typedef struct packed {
     logic [JOB_ID_W-1:0]   slot;
     logic [AXI_ADDR_W-1:0] base;
@@ -93,14 +91,9 @@ module bnt_dma_wr
   // store request
   logic store_active_r;
   logic [TAG_W-1:0] store_tag_r;
-  logic store_buf_r;
-  logic [BEAT_W-1:0] store_total_r;
   logic store_tile_r;
-  logic store_bitrev_r;
   logic [BURST_BEATS_W-1:0] store_row_beats_r;
-  logic [LOG_N_W-1:0] store_rows_r;
   logic [LOG_N_W-1:0] store_pitch_r;
-  logic [LOG_ONCHIP-1:0] store_spad_base_r;
   logic accept_store;
   logic front_free;
 
@@ -152,24 +145,12 @@ module bnt_dma_wr
   logic status_done_r;
   logic [1:0] status_resp_r;
 
-  // scratchpad reads and skid buffer
-  logic [BEAT_W-1:0] read_beat_r;
-  logic [LOG_ONCHIP-1:0] read_row_r;
-  logic [TILE_LOG_W-2:0] read_column_r;
-  logic [LOG_ONCHIP-1:0] read_row_nxt;
-  logic [TILE_LOG_W-2:0] read_column_nxt;
-  logic [1:0][LOG_ONCHIP-1:0] read_addr_r;
-  logic read_issue;
+  // scratchpad reads
   logic read_all;
-  logic [SPAD_RD_LATENCY-1:0] read_pipe_valid_r;
-  logic [SPAD_RD_LATENCY-1:0] read_pipe_last_r;
-  logic [SKID_COUNT_W-1:0] occupancy_r;
-  logic read_done_r;
-  logic skid_push;
+  logic read_done;
   logic skid_pop;
   logic [BEAT_ELEMS*FIELD_W-1:0] skid_data;
   logic skid_empty;
-  logic skid_full;
 
   // write data bursts in address order
   wburst_t queue_in;
@@ -218,7 +199,7 @@ module bnt_dma_wr
   // The next store is taken once the current one has issued every burst and reported its
   // scratchpad reads done, while its write responses may still be due. Clients pick their next
   // store from buffer state that the read-done event updates, so it must come first.
-  assign front_free   = gen_done_r && read_all && (read_end_r[store_tag_r] || read_done_r);
+  assign front_free   = gen_done_r && read_all && (read_end_r[store_tag_r] || read_done);
   assign o_st_ready   = (open_r != OPEN_W'(OPEN)) && (!store_active_r || front_free);
   assign accept_store = i_st_valid && o_st_ready;
 
@@ -226,25 +207,15 @@ module bnt_dma_wr
     if (!i_rst_n) begin
       store_active_r    <= 1'b0;
       store_tag_r       <= '0;
-      store_buf_r       <= 1'b0;
-      store_total_r     <= '0;
       store_tile_r      <= 1'b0;
-      store_bitrev_r    <= 1'b0;
       store_row_beats_r <= '0;
-      store_rows_r      <= '0;
       store_pitch_r     <= '0;
-      store_spad_base_r <= '0;
     end else if (accept_store) begin
       store_active_r    <= 1'b1;
       store_tag_r       <= accept_tag_r;
-      store_buf_r       <= i_st.buf_sel;
-      store_total_r     <= BEAT_W'(vector_beats(i_st.log_n));
       store_tile_r      <= i_st.tile;
-      store_bitrev_r    <= i_st.bitrev;
       store_row_beats_r <= row_beats(i_st.tile_shrink);
-      store_rows_r      <= i_st.log_rows;
       store_pitch_r     <= i_st.log_pitch;
-      store_spad_base_r <= LOG_ONCHIP'(i_st.spad_base);
     end else if (front_free) begin
       store_active_r <= 1'b0;
     end
@@ -279,7 +250,7 @@ module bnt_dma_wr
         read_end_r[accept_tag_r] <= 1'b0;
       end
       if ((gen_write || gen_skip) && gen_last) gen_end_r[store_tag_r] <= 1'b1;
-      if (read_done_r) begin
+      if (read_done) begin
         read_tag_r <= read_tag_r + 1'b1;
         read_end_r[read_tag_r] <= 1'b1;
       end
@@ -295,7 +266,7 @@ module bnt_dma_wr
   );
   assign gen_last = (BEAT_W'(gen_len) == gen_left_r);
 
-  // after a write error the remaining bursts still pass through the queue as skipped bursts,
+  // After a write error the remaining bursts still pass through the queue as skipped bursts,
   // so their scratchpad data is drained without a write address.
   assign aw_free = !aw_full;
   assign issue_status = i_swr_valid && !status_busy_r && aw_free && !queue_full;
@@ -383,105 +354,33 @@ module bnt_dma_wr
   end
 
   assign o_swr_done_valid = status_done_r;
-  assign o_swr_done_resp = status_resp_r;
+  assign o_swr_done_resp  = status_resp_r;
 
-  // scratchpad reads, issued only while the skid buffer has room for every read in flight
+  // scratchpad reads and skid buffer
 
-  assign read_all = (read_beat_r == store_total_r);
-  assign read_issue = store_active_r && !read_all && (occupancy_r < SKID_COUNT_W'(SKID_DEPTH));
-
-  assign o_sp_rd_valid = read_issue;
-  assign o_sp_rd_buf = store_buf_r;
-  assign o_sp_rd_addr = read_addr_r;
-
-  // The scratchpad addresses of the next beat are registered, so the bank select of the
-  // scratchpad starts from a register.
-  function automatic logic [1:0][LOG_ONCHIP-1:0] read_addr(
-      input logic tile, input logic reversed, input logic [LOG_N_W-1:0] log_rows,
-      input logic [LOG_ONCHIP-1:0] spad_base, input logic [BEAT_W-2:0] beat,
-      input logic [LOG_ONCHIP-1:0] row, input logic [TILE_LOG_W-2:0] column);
-    logic [1:0][LOG_ONCHIP-1:0] addr;
-    for (int unsigned e = 0; e < BEAT_ELEMS; e++) begin
-      if (tile) begin
-        addr[e] = spad_base | LOG_ONCHIP'(row_spad_addr(MAX_LOG_N_LIMIT'(row), log_rows, reversed))
-            | LOG_ONCHIP'(column_spad_addr({column, 1'(e)}, log_rows, reversed));
-      end else begin
-        addr[e] = spad_base | LOG_ONCHIP'({beat, 1'(e)});
-      end
-    end
-    return addr;
-  endfunction
-
-  always_comb begin
-    read_row_nxt = read_row_r;
-    read_column_nxt = read_column_r + 1'b1;
-    if (BURST_BEATS_W'(read_column_r) == store_row_beats_r - 1'b1) begin
-      read_row_nxt = read_row_r + 1'b1;
-      read_column_nxt = '0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      read_row_r    <= '0;
-      read_column_r <= '0;
-      read_addr_r   <= '0;
-    end else if (accept_store) begin
-      read_row_r <= '0;
-      read_column_r <= '0;
-      read_addr_r <= read_addr(
-          i_st.tile, i_st.bitrev, i_st.log_rows, LOG_ONCHIP'(i_st.spad_base), '0, '0, '0
-      );
-    end else if (read_issue) begin
-      read_row_r <= read_row_nxt;
-      read_column_r <= read_column_nxt;
-      read_addr_r <= read_addr(
-          store_tile_r,
-          store_bitrev_r,
-          store_rows_r,
-          store_spad_base_r,
-          read_beat_r[BEAT_W-2:0] + 1'b1,
-          read_row_nxt,
-          read_column_nxt
-      );
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      read_beat_r       <= '0;
-      read_pipe_valid_r <= '0;
-      read_pipe_last_r  <= '0;
-      occupancy_r       <= '0;
-      read_done_r       <= 1'b0;
-    end else begin
-      if (accept_store) read_beat_r <= '0;
-      else if (read_issue) read_beat_r <= read_beat_r + 1'b1;
-      read_pipe_valid_r <= {read_pipe_valid_r[SPAD_RD_LATENCY-2:0], read_issue};
-      read_pipe_last_r <= {
-        read_pipe_last_r[SPAD_RD_LATENCY-2:0], read_beat_r == store_total_r - 1'b1
-      };
-      occupancy_r <= occupancy_r + SKID_COUNT_W'(read_issue) - SKID_COUNT_W'(skid_pop);
-      read_done_r <= skid_push && read_pipe_last_r[SPAD_RD_LATENCY-1];
-    end
-  end
-
-  assign skid_push = read_pipe_valid_r[SPAD_RD_LATENCY-1];
-  assign o_st_read_done = read_done_r;
-
-  bnt_fifo #(
-      .WIDTH(BEAT_ELEMS * FIELD_W),
-      .DEPTH(SKID_DEPTH)
-  ) u_skid (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (skid_push),
-      .i_data ({i_sp_rd_data[1], i_sp_rd_data[0]}),
-      .i_pop  (skid_pop),
-      .o_data (skid_data),
-      .o_empty(skid_empty),
-      .o_full (skid_full)
+  bnt_dma_wr_read #(
+      .LOG_ONCHIP(LOG_ONCHIP),
+      .FIELD_W   (FIELD_W)
+  ) u_read (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_accept     (accept_store),
+      .i_st         (i_st),
+      .i_active     (store_active_r),
+      .i_tile       (store_tile_r),
+      .i_row_beats  (store_row_beats_r),
+      .o_read_all   (read_all),
+      .o_read_done  (read_done),
+      .o_sp_rd_valid(o_sp_rd_valid),
+      .o_sp_rd_buf  (o_sp_rd_buf),
+      .o_sp_rd_addr (o_sp_rd_addr),
+      .i_sp_rd_data (i_sp_rd_data),
+      .o_skid_data  (skid_data),
+      .o_skid_empty (skid_empty),
+      .i_skid_pop   (skid_pop)
   );
+
+  assign o_st_read_done = read_done;
 
   // write data channel
 
@@ -700,12 +599,6 @@ module bnt_dma_wr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_axi_awvalid |-> o_axi_awaddr[BEAT_SHIFT-1:0] == '0 && o_axi_awlen < 8'(MAX_BURST_BEATS));
 
-  skid_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_push |-> !skid_full);
-
-  occupancy_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_pop |-> occupancy_r != '0);
-
   known_data_response :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_data |-> !burst_empty);
 
@@ -746,7 +639,7 @@ module bnt_dma_wr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) done_valid_r |-> open_r != '0);
 
   read_done_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_done_r |-> read_tag_r != accept_tag_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_done |-> read_tag_r != accept_tag_r);
 
   front_ends_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
