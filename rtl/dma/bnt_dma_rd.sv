@@ -73,8 +73,8 @@ module bnt_dma_rd
   logic [LOADS-1:0][1:0] load_err_resp_r;
   logic [LOADS-1:0][ELEM_W-1:0] load_err_elem_r;
   logic [LOADS-1:0] load_first_r;
-  logic [LOADS-1:0] load_nc_r;
-  logic [LOADS-1:0][ELEM_W-1:0] load_nc_index_r;
+  logic [LOADS-1:0] load_noncanonical_r;
+  logic [LOADS-1:0][ELEM_W-1:0] load_noncanonical_index_r;
   logic [LOAD_W-1:0] load_head_r;
   logic [LOAD_W-1:0] load_tail_r;
 
@@ -157,7 +157,7 @@ module bnt_dma_rd
   logic [ELEM_W-1:0] check_elem_r;
   logic [BEAT_ELEMS-1:0][CHUNKS-1:0] check_gt_r;
   logic [BEAT_ELEMS-1:0][CHUNKS-1:0] check_eq_r;
-  logic [BEAT_ELEMS-1:0] check_nc;
+  logic [BEAT_ELEMS-1:0] check_noncanonical;
   logic check_offends;
   logic [ELEM_W-1:0] check_index;
 
@@ -180,7 +180,7 @@ module bnt_dma_rd
   logic [ADDR_HI_W-1:0] retire_hi_next_r;
   logic [ADDR_LO_W-1:0] retire_err_offset_r;
   logic [INDEX_W-1:0] retire_index_base_r;
-  logic [INDEX_W-1:0] retire_nc_offset_r;
+  logic [INDEX_W-1:0] retire_noncanonical_offset_r;
   logic done_valid_r;
   dma_done_t done_r;
 
@@ -417,7 +417,7 @@ module bnt_dma_rd
   assign o_tw_wr_addr  = wr_addr_r;
   assign o_tw_wr_data  = wr_data_r;
 
-  // a slot with a bit at or above FIELD_W set is at least 2^FIELD_W, which exceeds MODULUS,
+  // A slot with a bit at or above FIELD_W set is at least 2^FIELD_W, which exceeds MODULUS,
   // so the single 256-bit comparison also covers the zero-padding rule.
   always_comb begin
     for (int unsigned e = 0; e < BEAT_ELEMS; e++) begin
@@ -426,30 +426,30 @@ module bnt_dma_rd
       for (int unsigned c = 0; c < CHUNKS; c++) begin
         ge = check_gt_r[e][c] || (check_eq_r[e][c] && ge);
       end
-      check_nc[e] = ge;
+      check_noncanonical[e] = ge;
     end
   end
 
-  assign check_offends = check_valid_r && check_ok_r && (|check_nc);
-  assign check_index   = check_nc[0] ? check_elem_r : (check_elem_r | ELEM_W'(1'b1));
+  assign check_offends = check_valid_r && check_ok_r && (|check_noncanonical);
+  assign check_index   = check_noncanonical[0] ? check_elem_r : (check_elem_r | ELEM_W'(1'b1));
 
   // load contexts
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      load_valid_r       <= '0;
-      load_req_r         <= '0;
-      load_shift_r       <= '0;
-      load_issued_r      <= '0;
-      load_outstanding_r <= '0;
-      load_err_r         <= '0;
-      load_err_resp_r    <= '0;
-      load_err_elem_r    <= '0;
-      load_first_r       <= '0;
-      load_nc_r          <= '0;
-      load_nc_index_r    <= '0;
-      load_head_r        <= '0;
-      load_tail_r        <= '0;
+      load_valid_r              <= '0;
+      load_req_r                <= '0;
+      load_shift_r              <= '0;
+      load_issued_r             <= '0;
+      load_outstanding_r        <= '0;
+      load_err_r                <= '0;
+      load_err_resp_r           <= '0;
+      load_err_elem_r           <= '0;
+      load_first_r              <= '0;
+      load_noncanonical_r       <= '0;
+      load_noncanonical_index_r <= '0;
+      load_head_r               <= '0;
+      load_tail_r               <= '0;
     end else begin
       for (int unsigned l = 0; l < LOADS; l++) begin
         load_outstanding_r[l] <= load_outstanding_r[l]
@@ -463,9 +463,9 @@ module bnt_dma_rd
         end
 
         if (check_offends && (check_load_r == LOAD_W'(l))) begin
-          if (!load_nc_r[l] || (check_index < load_nc_index_r[l])) begin
-            load_nc_r[l]       <= 1'b1;
-            load_nc_index_r[l] <= check_index;
+          if (!load_noncanonical_r[l] || (check_index < load_noncanonical_index_r[l])) begin
+            load_noncanonical_r[l]       <= 1'b1;
+            load_noncanonical_index_r[l] <= check_index;
           end
         end
       end
@@ -474,14 +474,14 @@ module bnt_dma_rd
       if (err_valid_r && i_err_first) load_first_r[err_load_r] <= 1'b1;
 
       if (accept_load) begin
-        load_valid_r[load_tail_r]  <= 1'b1;
-        load_req_r[load_tail_r]    <= i_ld;
-        load_shift_r[load_tail_r]  <= row_shift(i_ld.log_pitch, i_ld.tile_shrink);
-        load_issued_r[load_tail_r] <= 1'b0;
-        load_err_r[load_tail_r]    <= 1'b0;
-        load_first_r[load_tail_r]  <= 1'b0;
-        load_nc_r[load_tail_r]     <= 1'b0;
-        load_tail_r                <= load_tail_r + 1'b1;
+        load_valid_r[load_tail_r]        <= 1'b1;
+        load_req_r[load_tail_r]          <= i_ld;
+        load_shift_r[load_tail_r]        <= row_shift(i_ld.log_pitch, i_ld.tile_shrink);
+        load_issued_r[load_tail_r]       <= 1'b0;
+        load_err_r[load_tail_r]          <= 1'b0;
+        load_first_r[load_tail_r]        <= 1'b0;
+        load_noncanonical_r[load_tail_r] <= 1'b0;
+        load_tail_r                      <= load_tail_r + 1'b1;
       end
 
       if (head_done) begin
@@ -526,25 +526,26 @@ module bnt_dma_rd
     if (load_err_r[load_head_r]) begin
       head_status.status.code = ST_AXI_ERROR;
       head_status.status.axi_resp = load_err_resp_r[load_head_r];
-    end else if (load_nc_r[load_head_r]) begin
+    end else if (load_noncanonical_r[load_head_r]) begin
       head_status.status.code = ST_NON_CANONICAL;
     end else begin
       head_status.status.code = ST_DONE;
     end
   end
 
-  // offsets are formed off the context multiplexer, the index and error address a cycle later
+  // Offsets are formed from the context multiplexer, and the index and error address from the
+  // offsets a cycle later, to keep the multiplexer apart from the adders.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      retire_valid_r      <= 1'b0;
-      retire_r            <= '0;
-      retire_base_r       <= '0;
-      retire_hi_next_r    <= '0;
-      retire_err_offset_r <= '0;
-      retire_index_base_r <= '0;
-      retire_nc_offset_r  <= '0;
-      done_valid_r        <= 1'b0;
-      done_r              <= '0;
+      retire_valid_r               <= 1'b0;
+      retire_r                     <= '0;
+      retire_base_r                <= '0;
+      retire_hi_next_r             <= '0;
+      retire_err_offset_r          <= '0;
+      retire_index_base_r          <= '0;
+      retire_noncanonical_offset_r <= '0;
+      done_valid_r                 <= 1'b0;
+      done_r                       <= '0;
     end else begin
       retire_valid_r <= head_done;
       if (head_done) begin
@@ -555,8 +556,8 @@ module bnt_dma_rd
             head_tile, head_shift, INDEX_W'(load_err_elem_r[load_head_r])
         );
         retire_index_base_r <= head_index_base;
-        retire_nc_offset_r <= elem_offset(
-            head_tile, head_shift, head_shrink, INDEX_W'(load_nc_index_r[load_head_r])
+        retire_noncanonical_offset_r <= elem_offset(
+            head_tile, head_shift, head_shrink, INDEX_W'(load_noncanonical_index_r[load_head_r])
         );
       end
       done_valid_r <= retire_valid_r;
@@ -567,7 +568,7 @@ module bnt_dma_rd
               offset_addr(retire_base_r, retire_hi_next_r, retire_err_offset_r);
         end
         if (retire_r.status.code == ST_NON_CANONICAL) begin
-          done_r.status.index <= retire_index_base_r + retire_nc_offset_r;
+          done_r.status.index <= retire_index_base_r + retire_noncanonical_offset_r;
         end
       end
     end
