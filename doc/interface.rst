@@ -686,7 +686,9 @@ Abort and queue errors
 ----------------------
 
 Writing 1 to ``CTRL.ABORT`` clears ``CTRL.ENABLE`` in the same cycle and
-ends every job in flight. Each of them ends either with the status it
+ends every job in flight. A write with both bits set leaves ``CTRL.ENABLE``
+at 0 and, like every write of ``CTRL.ENABLE`` as 1, clears
+``STATUS.QUEUE_ERROR``. Each of them ends either with the status it
 would have had or with ABORTED, and its status is written in ring order. A job
 that ends as ABORTED may have written any part of its destination. The
 next job starts when software sets ``CTRL.ENABLE`` again.

@@ -480,11 +480,11 @@ class Block:
         value &= 0xFFFFFFFF
         idle = not self.enable and not busy
         if offset == REG_CTRL:
+            if value & 1:
+                self.queue_error = 0
             if value & 2:
                 self.enable = 0
                 return
-            if value & 1 and not self.enable:
-                self.queue_error = 0
             self.enable = value & 1
             self.run()
         elif offset == REG_RING_BASE_LO and idle:
