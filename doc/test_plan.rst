@@ -618,7 +618,7 @@ the tree without ``.git`` and the build folder, applies one row, checks
 that the copy elaborates, and runs the row's test. Top-level cases reuse
 the scripts that the model wrote for the unchanged run, so the model runs
 once per case. A row is killed when its test fails. A copy that does not
-elaborate, a compile error in the simulator and a wall-clock time-out are
+elaborate, a compile error in the simulator and a time-out of the run are
 not kills, while an expired testbench watchdog is. A survivor passes only
 when it is waived with its reason in ``mutants/waivers.csv``, and at most
 two waivers may stand.

@@ -14,7 +14,9 @@ import hashlib
 import json
 import os
 import re
+import resource
 import shlex
+import signal
 import subprocess
 import sys
 import threading
@@ -43,7 +45,7 @@ def parse_args():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--max-cycles", type=int, default=2_000_000,
                         help="cycle watchdog of a case whose file sets no max_cycles")
-    parser.add_argument("--timeout", type=int, default=900, help="seconds per run")
+    parser.add_argument("--timeout", type=int, default=900, help="CPU seconds per run, and a quarter of its wall-clock limit")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     return parser.parse_args()
 
@@ -75,18 +77,25 @@ def expand(template, fields, params):
 def run_logged(command, log, timeout):
     """Run a command into a log file; return (exit code or None on time-out, text, CPU
     seconds)."""
+    # A run stops after `timeout` seconds of CPU, so a loaded machine does not fail a
+    # case. The wall-clock limit, four times longer, stops a run that waits on nothing.
     expired = []
     with open(log, "w") as handle:
         handle.write(" ".join(shlex.quote(word) for word in command) + "\n")
         handle.flush()
-        process = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT)
-        timer = threading.Timer(timeout, lambda: (expired.append(True), process.kill()))
+        process = subprocess.Popen(
+            command, stdout=handle, stderr=subprocess.STDOUT,
+            preexec_fn=lambda: resource.setrlimit(resource.RLIMIT_CPU, (timeout, timeout + 10)))
+        timer = threading.Timer(4 * timeout, lambda: (expired.append(True), process.kill()))
         timer.start()
         _, status, usage = os.wait4(process.pid, 0)
         timer.cancel()
         process.returncode = os.waitstatus_to_exitcode(status)
+    cpu = usage.ru_utime + usage.ru_stime
+    if process.returncode in (-signal.SIGXCPU, -signal.SIGKILL) and cpu >= timeout:
+        expired.append(True)
     code = None if expired else process.returncode
-    return code, Path(log).read_text(errors="replace"), usage.ru_utime + usage.ru_stime
+    return code, Path(log).read_text(errors="replace"), cpu
 
 
 class Case:
@@ -183,7 +192,8 @@ def simulate(case, args, out):
     case.figures = [match.group(0) for match in FIGURE_LINE.finditer(text)]
     results = RESULT_LINE.findall(text)
     if code is None:
-        return "fail", f"wall-clock time-out after {args.timeout} s"
+        return "fail", (f"time-out after {case.seconds:.0f} s, {case.cpu:.0f} s of CPU "
+                        f"(limits {args.timeout} s of CPU, {4 * args.timeout} s)")
     if not results:
         return "fail", f"no result line, exit {code}"
     passed, failed = (int(x) for x in results[-1])

@@ -493,7 +493,7 @@ class Runner:
                 outcomes[name] = ("passed", seconds)
             elif verdict == "fail" and self.compile_error.search(text):
                 outcomes[name] = ("does not build", seconds)
-            elif verdict == "fail" and "wall-clock time-out" in details.get(name, ""):
+            elif verdict == "fail" and details.get(name, "").startswith("time-out"):
                 outcomes[name] = ("time-out", seconds)
             elif verdict == "fail" and text:
                 outcomes[name] = ("failed", seconds)
