@@ -1,11 +1,4 @@
 #!/usr/bin/env python3
-"""Run top-level cases: generate each scenario script, build the testbench
-once per parameter set, simulate, and count the cases that pass.
-
-The build and run commands are templates from the Makefile. Their fields
-{params}, {build}, {seed}, {script} and {max_cycles} are filled in per case,
-and the generator's {case}, {name} and {out}.
-"""
 
 import argparse
 import concurrent.futures
@@ -26,16 +19,20 @@ FIGURE_LINE = re.compile(r"^(show|period|cycles) .*$", re.MULTILINE)
 
 
 def parse_args():
-    parser = argparse.ArgumentParser(description=__doc__)
+    parser = argparse.ArgumentParser(description="Run top-level cases and count those that pass.")
     parser.add_argument("--cases", default="dv/tests/cases")
     parser.add_argument("--only", nargs="*", default=[], help="case names to run")
     parser.add_argument("--skip", nargs="*", default=[], help="case names to leave out")
     parser.add_argument("--out", required=True)
     parser.add_argument("--gen", default=shlex.quote(sys.executable)
-                        + " dv/model/gen_case.py {case} {out}")
-    parser.add_argument("--build", default="", help="build command template")
+                        + " dv/model/gen_case.py {case} {out}",
+                        help="generator command template, with the fields {case}, {name} and {out}")
+    parser.add_argument("--build", default="",
+                        help="build command template, with the fields {params} and {build}")
     parser.add_argument("--builds", default="", help="folder of the builds (OUT/builds)")
-    parser.add_argument("--run", required=True, help="run command template")
+    parser.add_argument("--run", required=True,
+                        help="run command template, with the fields {params}, {build}, {seed}, "
+                             "{script} and {max_cycles}")
     parser.add_argument("--macro-options", default="",
                         help="build options of a case whose build sets macros, which maps "
                              "the large RAMs to the register-file macro models")

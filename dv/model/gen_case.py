@@ -1,93 +1,4 @@
 #!/usr/bin/env python3
-"""Write the scenario script of one top-level case.
-
-Usage: gen_case.py CASE.json OUTDIR   writes OUTDIR/NAME.script and NAME.script.params
-       gen_case.py --list [CASEDIR]   prints the case names
-
-A case is a JSON object:
-
-  build      lanes, log_onchip, field_w, optional modulus (hex) and
-             max_log_n (the expected CAPS.MAX_LOG_N, default
-             min(24, two-adicity, 3 * log_onchip - 6)), and macros (true
-             builds the RAMs over 4,096 bits from the register-file macro
-             models, read by dv/run_top.py)
-  seed       seed of the source data
-  config     initial memory behaviour [rd_latency, wr_latency, stall_pct, reorder, seed,
-             write_order]; write_order 1 holds each write burst until its response and
-             answers bursts of different AWIDs in a random order, with up to wr_latency
-             cycles added at random
-  ring       {"base": hex, "size": n}, programmed before the first step
-  irq_enable initial IRQ_ENABLE (default 0)
-  enable     set CTRL.ENABLE before the first step (default true)
-  wait_cycles  time-out of every wait (default 400000)
-  max_cycles   cycle watchdog of the run, read by dv/run_top.py (default
-               its --max-cycles)
-  final_check  check every buffer and descriptor before the end (default true)
-  buffers    name -> {"addr": hex, "n": elements, "fill": "random" | "corners" |
-             "edge" (product operands in two halves) | "pattern" (default) |
-             "none" (not preloaded, reads as zero), "set": [[index, value], ...]}; a value is
-             "zero", "one", "pm1", "p", "p+1", "high" (bit FIELD_W set),
-             "max" (all 256 bits set), "rmod", "mont_pm1" or a hex number
-  expect_equal  pairs of buffers the model must leave equal (a check of the case)
-  steps      list of objects with key "op":
-    jobs      {"jobs": [job, ...], "wait": true}: write the descriptors at the
-              next ring slots and RING_HEAD, then wait and check; when no job was
-              queued before and the step waits, two jobs with overlapping
-              destinations that both complete with DONE get a write order rule
-              (the script command wrorder) on the parts that only each of them writes
-    wait      wait for the queue to drain, then check memory and registers
-    random    {"pool": [buffer, ...], "batches", "batch", "seed", "max_log_n",
-              "bad_root_rate"}: batches of random jobs over the pool, of
-              resident sizes unless max_log_n is given
-    statwait  wait for every status write the model expects, no checks
-    check     check memory and registers ("full": every buffer)
-    apbw      {"offset": hex, "value": hex, "busy": true when STATUS.BUSY is known to be
-              set} (the model follows the write)
-    apbr      {"offset": hex, "expect": hex, "mask": hex}; expect defaults to the model
-    poll      {"offset", "expect", "mask", "cycles"}
-    irq       {"level": 0 | 1, "cycles": n}
-    idle      {"cycles": n}
-    config    {"args": [...]}
-    err       {"lo": hex or buffer name, "element": i, "hi": hex, "kind": "r" | "w", "resp": 2 | 3,
-              "skip": bursts let through before the first error (four-step jobs only),
-              "delay": cycles added to the latency of the error response}; a job that meets
-              two rules reports the one whose error response arrives first, and the script
-              checks its status against the memory's log of error responses ("overtake": true on
-              the job also requires that response to come from a burst requested after another
-              failing one)
-    delay     {"buffer", "element", "length" | "lo", "hi", "kind": "r" | "w", "cycles"}: bursts
-              that touch the range answer that many cycles later
-    delayclear
-    watch     {"buffer", "element", "length", "kind": "r" | "w"}: count the bursts
-              that touch the range from here on
-    waitacc   {"count", "cycles"}: wait until that many bursts have touched it
-    errclear
-    abort     {"in_flight": n, "idle": cycles, "writes": n}: wait for n jobs
-              in flight and the given idle cycles, write CTRL.ABORT (back to
-              back when writes > 1), wait for idle
-    reset     {"cycles": n, "busy": true, "idle": cycles}: reset in the middle
-              of the queued jobs, the given cycles after STATUS.BUSY is seen
-    ring      {"base": hex, "size": n}
-    period    {"first", "last", "max"}
-    cycles    {"label": text}
-    show      {"offset": hex, "label": text}
-    stallcheck {"min": n}: with the bus idle, compare the PERF_STALL counters with the
-              testbench's counts since the last clear; AR, AW and W need at least n stalls
-    apberr    {"kind": "r" | "w", "offset": hex, "value": hex, "expect": 0 | 1}: the access
-              ends with that PSLVERR, and a read with PSLVERR returns zero
-    rocheck   {"offset": hex, "value": hex}: a write of the value leaves the register as read
-
-A job is {"type": "forward" | "inverse" | "pointwise" | "reserved",
-"log_n", "layout", "coset", "irq", "src", "dst", "src2" (buffer names or
-hex), "src_offset", "dst_offset", "src2_offset" (bytes added),
-"root": "primitive" | "inverse" | "half" (its square) | "double" (a
-root of order 2N) | "one" | "plus_p" (P added) | "high" (bit FIELD_W set) |
-"top" (bit 255 set) | "max" | hex, "root_power" (odd power of the primitive root),
-"coset_gen": "gen" | "inverse" | "plus_p" | "high" | "max" | "zero" | hex,
-"ctrl_reserved": hex, "reserved_fill": byte, "expect": outcome name}.
-Expected values come from bnt_model only; "expect" is a sanity check of
-the case itself and stops generation when the model disagrees.
-"""
 
 import json
 import os
@@ -129,6 +40,93 @@ def pattern_slot(addr):
 
 
 class Generator:
+    """Scenario script of one case.
+
+    A case is a JSON object:
+
+      build      lanes, log_onchip, field_w, optional modulus (hex) and
+                 max_log_n (the expected CAPS.MAX_LOG_N, default
+                 min(24, two-adicity, 3 * log_onchip - 6)), and macros (true
+                 builds the RAMs over 4,096 bits from the register-file macro
+                 models, read by dv/run_top.py)
+      seed       seed of the source data
+      config     initial memory behaviour [rd_latency, wr_latency, stall_pct, reorder, seed,
+                 write_order]; write_order 1 holds each write burst until its response and
+                 answers bursts of different AWIDs in a random order, with up to wr_latency
+                 cycles added at random
+      ring       {"base": hex, "size": n}, programmed before the first step
+      irq_enable initial IRQ_ENABLE (default 0)
+      enable     set CTRL.ENABLE before the first step (default true)
+      wait_cycles  time-out of every wait (default 400000)
+      max_cycles   cycle watchdog of the run, read by dv/run_top.py (default
+                   its --max-cycles)
+      final_check  check every buffer and descriptor before the end (default true)
+      buffers    name -> {"addr": hex, "n": elements, "fill": "random" | "corners" |
+                 "edge" (product operands in two halves) | "pattern" (default) |
+                 "none" (not preloaded, reads as zero), "set": [[index, value], ...]}; a value is
+                 "zero", "one", "pm1", "p", "p+1", "high" (bit FIELD_W set),
+                 "max" (all 256 bits set), "rmod", "mont_pm1" or a hex number
+      expect_equal  pairs of buffers the model must leave equal (a check of the case)
+      steps      list of objects with key "op":
+        jobs      {"jobs": [job, ...], "wait": true}: write the descriptors at the
+                  next ring slots and RING_HEAD, then wait and check; when no job was
+                  queued before and the step waits, two jobs with overlapping
+                  destinations that both complete with DONE get a write order rule
+                  (the script command wrorder) on the parts that only each of them writes
+        wait      wait for the queue to drain, then check memory and registers
+        random    {"pool": [buffer, ...], "batches", "batch", "seed", "max_log_n",
+                  "bad_root_rate"}: batches of random jobs over the pool, of
+                  resident sizes unless max_log_n is given
+        statwait  wait for every status write the model expects, no checks
+        check     check memory and registers ("full": every buffer)
+        apbw      {"offset": hex, "value": hex, "busy": true when STATUS.BUSY is known to be
+                  set} (the model follows the write)
+        apbr      {"offset": hex, "expect": hex, "mask": hex}; expect defaults to the model
+        poll      {"offset", "expect", "mask", "cycles"}
+        irq       {"level": 0 | 1, "cycles": n}
+        idle      {"cycles": n}
+        config    {"args": [...]}
+        err       {"lo": hex or buffer name, "element": i, "hi": hex, "kind": "r" | "w", "resp": 2 | 3,
+                  "skip": bursts let through before the first error (four-step jobs only),
+                  "delay": cycles added to the latency of the error response}; a job that meets
+                  two rules reports the one whose error response arrives first, and the script
+                  checks its status against the memory's log of error responses ("overtake": true on
+                  the job also requires that response to come from a burst requested after another
+                  failing one)
+        delay     {"buffer", "element", "length" | "lo", "hi", "kind": "r" | "w", "cycles"}: bursts
+                  that touch the range answer that many cycles later
+        delayclear
+        watch     {"buffer", "element", "length", "kind": "r" | "w"}: count the bursts
+                  that touch the range from here on
+        waitacc   {"count", "cycles"}: wait until that many bursts have touched it
+        errclear
+        abort     {"in_flight": n, "idle": cycles, "writes": n}: wait for n jobs
+                  in flight and the given idle cycles, write CTRL.ABORT (back to
+                  back when writes > 1), wait for idle
+        reset     {"cycles": n, "busy": true, "idle": cycles}: reset in the middle
+                  of the queued jobs, the given cycles after STATUS.BUSY is seen
+        ring      {"base": hex, "size": n}
+        period    {"first", "last", "max"}
+        cycles    {"label": text}
+        show      {"offset": hex, "label": text}
+        stallcheck {"min": n}: with the bus idle, compare the PERF_STALL counters with the
+                  testbench's counts since the last clear; AR, AW and W need at least n stalls
+        apberr    {"kind": "r" | "w", "offset": hex, "value": hex, "expect": 0 | 1}: the access
+                  ends with that PSLVERR, and a read with PSLVERR returns zero
+        rocheck   {"offset": hex, "value": hex}: a write of the value leaves the register as read
+
+    A job is {"type": "forward" | "inverse" | "pointwise" | "reserved",
+    "log_n", "layout", "coset", "irq", "src", "dst", "src2" (buffer names or
+    hex), "src_offset", "dst_offset", "src2_offset" (bytes added),
+    "root": "primitive" | "inverse" | "half" (its square) | "double" (a
+    root of order 2N) | "one" | "plus_p" (P added) | "high" (bit FIELD_W set) |
+    "top" (bit 255 set) | "max" | hex, "root_power" (odd power of the primitive root),
+    "coset_gen": "gen" | "inverse" | "plus_p" | "high" | "max" | "zero" | hex,
+    "ctrl_reserved": hex, "reserved_fill": byte, "expect": outcome name}.
+    Expected values come from bnt_model only; "expect" is a sanity check of
+    the case itself and stops generation when the model disagrees.
+    """
+
     def __init__(self, case, name):
         self.case = case
         self.name = name
@@ -748,6 +746,11 @@ def case_names(folder):
     return sorted(name[:-5] for name in os.listdir(folder) if name.endswith(".json"))
 
 
+USAGE = """usage: gen_case.py CASE.json OUTDIR   writes OUTDIR/NAME.script and NAME.script.params
+       gen_case.py --list [CASEDIR]   prints the case names
+"""
+
+
 def main(argv):
     here = os.path.dirname(os.path.abspath(__file__))
     default_cases = os.path.join(here, "..", "tests", "cases")
@@ -756,7 +759,7 @@ def main(argv):
             print(name)
         return 0
     if len(argv) != 3:
-        sys.stderr.write(__doc__)
+        sys.stderr.write(USAGE)
         return 2
     path, outdir = argv[1], argv[2]
     name = os.path.splitext(os.path.basename(path))[0]

@@ -1,28 +1,4 @@
 #!/usr/bin/env python3
-"""Write the scenario script of a long top-level run whose vectors are too large for a script.
-
-Usage: long_case.py CASE.json OUTDIR   writes OUTDIR/NAME.script and NAME.script.params
-
-The testbench fills the source from a seed (the "fill" command) and compares the result of a
-round trip with the same seeded sequence ("checkfill"). Sampled outputs of the main job are
-checked against direct evaluation of the arithmetic table's sums, computed here in Python integers.
-
-A case is a JSON object:
-
-  build        lanes, log_onchip, field_w, optional modulus (hex)
-  config       memory behaviour [rd_latency, wr_latency, stall_pct, reorder, seed]
-  seed         seed of the source vector
-  log_n        size of the main job
-  job          the main job, {"type": "forward" | "inverse", "layout", "coset"} (default a
-               forward job with LAYOUT 1 and COSET 0)
-  small_job    run an N=2 job first (default false)
-  round_trip   run the opposite job in place and check the round trip (default false, also
-               read from "inverse")
-  samples      number of sampled outputs (default 4, of which indices 0, 1 and N-1 come first)
-  perf         print the performance counters after the main job (default false)
-  min_utilization  lane utilization of the main job in percent, checked when given
-  wait_cycles  time-out of every wait
-"""
 
 import json
 import os
@@ -99,6 +75,29 @@ def beat_hex(value):
 
 
 class LongCase:
+    """Scenario script of a long run whose vectors are too large for a script.
+
+    The testbench fills the source from a seed (the "fill" command) and compares the result of a
+    round trip with the same seeded sequence ("checkfill"). Sampled outputs of the main job are
+    checked against a direct evaluation of the sums in Python integers.
+
+    A case is a JSON object:
+
+      build        lanes, log_onchip, field_w, optional modulus (hex)
+      config       memory behaviour [rd_latency, wr_latency, stall_pct, reorder, seed]
+      seed         seed of the source vector
+      log_n        size of the main job
+      job          the main job, {"type": "forward" | "inverse", "layout", "coset"} (default a
+                   forward job with LAYOUT 1 and COSET 0)
+      small_job    run an N=2 job first (default false)
+      round_trip   run the opposite job in place and check the round trip (default false, also
+                   read from "inverse")
+      samples      number of sampled outputs (default 4, of which indices 0, 1 and N-1 come first)
+      perf         print the performance counters after the main job (default false)
+      min_utilization  lane utilization of the main job in percent, checked when given
+      wait_cycles  time-out of every wait
+    """
+
     def __init__(self, case, name):
         self.case = case
         self.name = name
@@ -252,9 +251,12 @@ class LongCase:
             build["lanes"], build["log_onchip"], build["field_w"], self.fld.p)
 
 
+USAGE = "usage: long_case.py CASE.json OUTDIR   writes OUTDIR/NAME.script and NAME.script.params\n"
+
+
 def main(argv):
     if len(argv) != 3:
-        sys.stderr.write(__doc__)
+        sys.stderr.write(USAGE)
         return 2
     path, outdir = argv[1], argv[2]
     name = os.path.splitext(os.path.basename(path))[0]

@@ -1,14 +1,8 @@
-"""Moduli of the verification builds, derived and checked with galois.
-
-Each small modulus is the largest prime c * 2^k + 1 below 2^(FIELD_W-1)
-for the k of its row.  Run as a script to print the table.
-"""
-
 import galois
 
 from bnt_model import MODULI, two_adicity
 
-# field width: k of the search
+# each small modulus is the largest prime c * 2^k + 1 below 2^(FIELD_W-1), with k by field width
 ADICITY = {16: 12, 32: 24, 64: 32, 256: 32}
 
 
