@@ -1,5 +1,3 @@
-# line, branch and cover point coverage of the top-level testbench under Verilator
-
 COVERAGE_OUT ?= $(BUILD)/coverage
 COVERAGE_BUILD_JOBS ?= 2
 COVERAGE_JOBS ?= $(JOBS)
@@ -20,8 +18,8 @@ COVERAGE_CASES ?= sweep_w16_o6_l1 interrupt bad_root_w16 non_canonical_w16 \
   reg_map_w16_o4_l1
 
 COVERAGE_FLAGS := --coverage-line --coverage-user $(if $(filter 1,$(COVERAGE_TOGGLE)),--coverage-toggle)
-# Compile the model without optimization. The generated code of the 256-bit multiplier takes
-# gcc over twenty minutes a file at -Os, far longer than the runs it would speed up.
+# the model is compiled without optimization because gcc takes over twenty minutes a file on
+# the generated code of the 256-bit multiplier at -Os, far longer than the runs it would save
 COVERAGE_CFLAGS := -MAKEFLAGS 'OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0'
 COVERAGE_VLT_BUILD = $(TOP_VLT_BUILD) $(COVERAGE_FLAGS) $(COVERAGE_CFLAGS) -j $(COVERAGE_BUILD_JOBS) \
   dv/tb/bnt_cover.sv

@@ -1,7 +1,4 @@
 #!/usr/bin/env python3
-"""Merge the coverage data of the top-level cases, report line and branch
-coverage of the RTL and the hits of the test plan's cover points, and fail
-below the limits or on a cover point that was never hit."""
 
 import argparse
 import fnmatch
@@ -21,7 +18,9 @@ PATTERN = re.compile(r"^/(.*)/$")
 
 
 def parse_args():
-    parser = argparse.ArgumentParser(description=__doc__)
+    parser = argparse.ArgumentParser(
+        description="Merge the coverage data of the top-level cases and check it against the limits "
+                    "and the cover points of the test plan.")
     parser.add_argument("--out", required=True, help="folder of the coverage run")
     parser.add_argument("--cases", nargs="+", required=True)
     parser.add_argument("--exclusions", required=True)
@@ -198,10 +197,11 @@ def code_coverage(args, points, report_dir):
 
     width = max(len(r[0]) for r in rows)
     table = [f"{'file':<{width}}  {'lines':>16}  {'branches':>16}  excluded lines"]
-    for name, lh, lt, bh, bt, ex in rows:
-        line_text = f"{lh}/{lt} {percent(lh, lt):5.1f}%" if lt else "no points"
-        branch_text = f"{bh}/{bt} {percent(bh, bt):5.1f}%" if bt else "no points"
-        table.append(f"{name:<{width}}  {line_text:>16}  {branch_text:>16}  {ex}")
+    for name, line_hit, line_total, branch_hit, branch_total, excluded in rows:
+        line_text = f"{line_hit}/{line_total} {percent(line_hit, line_total):5.1f}%" if line_total else "no points"
+        branch_text = (f"{branch_hit}/{branch_total} {percent(branch_hit, branch_total):5.1f}%"
+                       if branch_total else "no points")
+        table.append(f"{name:<{width}}  {line_text:>16}  {branch_text:>16}  {excluded}")
     line_pct = percent(totals[0], totals[1])
     branch_pct = percent(totals[2], totals[3])
     line_text = f"{totals[0]}/{totals[1]} {line_pct:5.1f}%"
