@@ -1,15 +1,4 @@
 #!/usr/bin/env python3
-"""Writes compute jobs for the agen, scratchpad and lane testbench.
-
-Each job is a header line followed by one line per element: the scratchpad
-image before and after the job, the stage table entry and the factor table
-entry, in hex. The expected image comes from a recursive transform of the
-element values, checked against the direct sum for small sizes. A batch job
-holds 2^(log_n - log_m) transforms of 2^log_m points, the transform index in
-the high address bits. A coset batch job fills the buffer and also scales
-element a by the stage buffer entry 2^(log_n - 1) + (a mod 2^log_m), before
-or after the stages.
-"""
 
 import argparse
 import random
@@ -129,6 +118,9 @@ def make_job(kind, log_n, p, width, rng):
 
 
 def batch_job(kind, log_n, log_m, p, width, rng):
+    """2^(log_n - log_m) transforms of 2^log_m points, the transform index in the high address
+    bits. A coset kind fills the buffer and also scales element a by the stage buffer entry
+    2^(log_n - 1) + (a mod 2^log_m), before or after the stages."""
     n = 1 << log_n
     m = 1 << log_m
     r = (1 << width) % p
@@ -210,6 +202,8 @@ def batch_job(kind, log_n, log_m, p, width, rng):
     return image, expected, stage, factor, header
 
 
+# a header line, then one line per element with the image before and after the job, the stage
+# table entry and the factor table entry, in hex
 def format_job(job, width, buffer, stage_buf, factor_buf, wait, ready_delay, perf):
     image, expected, stage, factor, header = job
     log_n = len(image).bit_length() - 1
@@ -241,7 +235,8 @@ COSET_KINDS = ["batch_coset_dif_post", "batch_dit_pre_coset", "batch_coset_dit",
 
 
 def main():
-    parser = argparse.ArgumentParser()
+    parser = argparse.ArgumentParser(
+        description="Write the compute jobs of the address generator, scratchpad and lane testbench.")
     parser.add_argument("--width", type=int, required=True)
     parser.add_argument("--modulus", type=lambda text: int(text, 0), required=True)
     parser.add_argument("--log-n", type=int, nargs="+", required=True)
@@ -304,8 +299,9 @@ def main():
                         add(made, 1, late_delay(log_n, log_m))
                     else:
                         add(made, 0, 0)
-        # Coset jobs fill the buffer, so they run at the largest size only. The stage passes
-        # of the forward kind finish before its late factor ready, after the coset pass.
+        # coset jobs fill the buffer, so they run at the largest size only
+        # the stage passes of the forward kind finish before its late factor ready, after the
+        # coset pass
         log_n = max(args.log_n)
         for log_m in range(log_n):
             for kind in args.kinds:

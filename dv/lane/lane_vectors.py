@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Writes butterfly lane test vectors: mode a b w expected_a expected_b, in hex."""
 
 import argparse
 import random
@@ -18,7 +17,7 @@ def lane_model(mode, a, b, w, p, width):
 
 
 def main():
-    parser = argparse.ArgumentParser()
+    parser = argparse.ArgumentParser(description="Write the butterfly lane test vectors.")
     parser.add_argument("--width", type=int, required=True)
     parser.add_argument("--modulus", type=lambda text: int(text, 0), required=True)
     parser.add_argument("--random", type=int, default=2000)
@@ -37,6 +36,7 @@ def main():
     for _ in range(args.random):
         operands.append(tuple(rng.randrange(p) for _ in range(3)))
 
+    # one vector a line: mode, a, b, w and the two expected outputs, in hex
     digits = (args.width + 3) // 4
     with open(args.out, "w") as out:
         for mode in (DIT, DIF, SCALE):

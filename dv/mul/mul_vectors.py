@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Operand and expected-result files for the Montgomery multiplier testbench."""
 
 import argparse
 import os
@@ -40,25 +39,25 @@ def is_probable_prime(n):
 
 def naf(x):
     """Non-adjacent form digits of x as lists of positive and negative positions."""
-    pos, neg = [], []
+    positive, negative = [], []
     i = 0
     while x:
         if x & 1:
             if x & 2:
-                neg.append(i)
+                negative.append(i)
                 x += 1
             else:
-                pos.append(i)
+                positive.append(i)
                 x -= 1
         x >>= 1
         i += 1
-    return pos, neg
+    return positive, negative
 
 
 def round_k(p):
-    pos, neg = naf(p)
+    positive, negative = naf(p)
     k = ROUND_MIN_K
-    while (1 << k) < len(pos) + len(neg) + 2:
+    while (1 << k) < len(positive) + len(negative) + 2:
         k += 1
     return k
 
@@ -80,28 +79,28 @@ def reduction_terms(a, b, p, width):
     m = width - k
     ma = a * b
     mb = (ma & mask) * q & mask
-    pos, neg = naf(p)
+    positive, negative = naf(p)
 
     rows = [ma]
-    const = 0
-    for i in pos:
+    constant = 0
+    for i in positive:
         rows.append(mb << i)
-    for i in neg:
+    for i in negative:
         rows.append((~mb & mask) << i)
-        const += (1 << i) - (1 << (i + width))
-    const %= 1 << (2 * width)
-    rows.append(const)
+        constant += (1 << i) - (1 << (i + width))
+    constant %= 1 << (2 * width)
+    rows.append(constant)
 
     top = sum((row >> m) & ((1 << k) - 1) for row in rows)
     low = sum(row & ((1 << m) - 1) for row in rows)
     tree = (sum(row >> m for row in rows) + (1 << k) - 1) % (1 << (width + k))
-    before_sub = tree >> k
+    before_subtract = tree >> k
 
     exact = ma + mb * p
     assert exact % r == 0
-    assert before_sub == exact >> width, "rounded carry differs from the exact one"
+    assert before_subtract == exact >> width, "rounded carry differs from the exact one"
     assert low < r, "dropped columns reach column width"
-    return before_sub, top, low >> m
+    return before_subtract, top, low >> m
 
 
 def boundary_pairs(p, width, rng, targets, tries):
@@ -114,8 +113,8 @@ def boundary_pairs(p, width, rng, targets, tries):
             a = rng.randrange(1, p)
             b = residue * (1 << width) * pow(a, -1, p) % p
             assert a * b * r_inv % p == residue
-            before_sub, _, _ = reduction_terms(a, b, p, width)
-            if before_sub == target:
+            before_subtract, _, _ = reduction_terms(a, b, p, width)
+            if before_subtract == target:
                 found.append((a, b))
                 break
         else:
@@ -166,13 +165,14 @@ def build(p, width, seed, random_count):
 
 
 def write_hex(path, values, digits):
-    with open(path, "w", encoding="ascii") as f:
-        for v in values:
-            f.write(f"{v:0{digits}x}\n")
+    with open(path, "w", encoding="ascii") as handle:
+        for value in values:
+            handle.write(f"{value:0{digits}x}\n")
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
+    parser = argparse.ArgumentParser(
+        description="Write the operand and result files of the Montgomery multiplier testbench.")
     parser.add_argument("outdir", help="folder for the hex files")
     parser.add_argument("--width", type=int, default=256)
     parser.add_argument("--modulus", type=lambda s: int(s, 0), default=BLS_P)

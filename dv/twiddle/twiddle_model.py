@@ -1,10 +1,4 @@
 #!/usr/bin/env python3
-"""Expected twiddle tables for the twiddle unit testbench.
-
-Writes the build requests, the tables that each one must leave in the
-twiddle buffers and the batch tables of each factor stream, as $readmemh
-files, into the output folder.
-"""
 
 import argparse
 import random
@@ -25,7 +19,9 @@ CANCEL_READY = 3
 
 
 def parse_args():
-    parser = argparse.ArgumentParser(description=__doc__)
+    parser = argparse.ArgumentParser(
+        description="Write the requests of the twiddle unit testbench and the tables each must leave, "
+                    "as $readmemh files.")
     parser.add_argument("--field-w", type=int, default=256)
     parser.add_argument("--modulus", type=lambda text: int(text, 0), default=BLS_P)
     parser.add_argument("--log-onchip", type=int, default=12)
@@ -248,8 +244,8 @@ def make_cases(field, width, log_onchip, rng):
     add("log_n 3, bad root with a coset table", 3, good(4), True,
         (random_element(), random_element(), 0), in_stage=1, factor_squares=1)
 
-    # Factor streams of column passes. Long passes are cut to their first batches, which the
-    # unit treats as a whole stream.
+    # factor streams of column passes
+    # a long pass is cut to its first batches, which the unit treats as a whole stream
     def column_pass(n, axis, inverse, log_batches=None, cancel=CANCEL_NONE, event_batch=0,
                     late=0, name="", coset=None):
         passes = 2 if n <= 2 * log_onchip - 3 else 3
