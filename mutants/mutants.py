@@ -1,17 +1,4 @@
 #!/usr/bin/env python3
-"""Deliberate one-line RTL faults for measuring the tests.
-
-  mutants.py count               lines of logic, rows and the rows a unit should have
-  mutants.py draw UNIT COUNT     draw lines of a unit with shuf and add rows to table.csv
-  mutants.py draw-due [UNIT ...] draw the rows still due, one for every 100 lines of logic
-  mutants.py follow              move rows to the line that now holds their old text
-  mutants.py seek [ID ...]       find the narrowest test that kills each row without one
-  mutants.py run [--ids ID ...]  apply each row to a copy of the tree and run its test
-
-A row's test is a make target of a unit bench (test-mul-16), one top-level case (case:NAME)
-or an equivalence proof of the copy against the unchanged tree (proof:NAME, set up by
-mutants/proofs/NAME.ys). Rows placed by hand are kept in directed.csv, apart from the draws.
-"""
 
 import argparse
 import concurrent.futures
@@ -32,8 +19,10 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "mutants" / "table.csv"
-HEADING = ("# Deliberate test bugs. Each row is one fault planted in a copy of the "
-           "tree by mutants.py run, never in the product.\n")
+HEADING = ("# deliberate test bugs, each a fault that mutants.py run plants in a copy of the tree "
+           "and never in the product\n")
+
+# rows placed by hand, apart from the draws
 DIRECTED = ROOT / "mutants" / "directed.csv"
 PROOFS = ROOT / "mutants" / "proofs"
 WAIVERS = ROOT / "mutants" / "waivers.csv"
@@ -67,8 +56,8 @@ class Unit:
         self.build = build
 
 
-# A file belongs to the first unit whose pattern matches it, so a new file in rtl/seq joins
-# the sequencer unless a unit above claims it.
+# a file belongs to the first unit whose pattern matches it, so a new file in rtl/seq joins
+# the sequencer unless a unit above claims it
 UNITS = {
     "fourstep": Unit("control", ["rtl/seq/bnt_seq_fourstep*.sv"], [], ("bnt_top", TOP_FILES)),
     "bitrev": Unit("control", ["rtl/seq/bnt_seq_bitrev.sv"], REVERSAL_BENCHES,
@@ -470,12 +459,13 @@ class Runner:
 
     def cases(self, tree, names, out, generate):
         """Run top-level cases; return {name: (outcome, seconds)}."""
-        gen = []
+        generator = []
         if not generate:
-            gen = ["--gen", f"cp -rT {shlex.quote(str(self.golden / 'top' / 'cases'))}/{{name}} {{out}}"]
+            generator = ["--gen",
+                         f"cp -rT {shlex.quote(str(self.golden / 'top' / 'cases'))}/{{name}} {{out}}"]
         command = [sys.executable, "dv/run_top.py", "--out", str(out), "--jobs",
                    str(self.args.jobs if generate else 1), "--timeout", str(self.args.timeout),
-                   "--run", self.args.sim_run, *gen, "--only", *names]
+                   "--run", self.args.sim_run, *generator, "--only", *names]
         subprocess.run(command, cwd=tree, stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT)
         results = {}
         details = {}
@@ -656,8 +646,8 @@ def run(args):
     if len(waivers) > MAX_WAIVERS:
         print(f"mutants: {len(waivers)} waivers, at most {MAX_WAIVERS} are allowed")
         return 1
-    # A row that is neither killed, proved nor waived fails the run, unless it is listed as
-    # unresolved with its reason, which keeps it in the known issues instead.
+    # a row that is neither killed, proved nor waived fails the run unless it is listed as
+    # unresolved with its reason, which keeps it among the known issues
     unresolved = read_waivers(UNRESOLVED)
     failed = []
     for row, outcome in zip(rows, outcomes):
@@ -719,22 +709,31 @@ def seek(args):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__,
-                                     formatter_class=argparse.RawDescriptionHelpFormatter)
+    parser = argparse.ArgumentParser(
+        description="Plant deliberate one-line faults in copies of the RTL and measure the tests.",
+        epilog="A row's test is a make target of a unit bench (test-mul-16), one top-level case "
+               "(case:NAME) or an equivalence proof of the copy against the unchanged tree "
+               "(proof:NAME, set up by mutants/proofs/NAME.ys).")
     commands = parser.add_subparsers(dest="command", required=True)
-    commands.add_parser("count")
-    draw_parser = commands.add_parser("draw")
+    commands.add_parser("count", help="lines of logic, rows and the rows each unit should have")
+    draw_parser = commands.add_parser("draw", help="draw lines of a unit with shuf and add rows")
     draw_parser.add_argument("unit", choices=sorted(UNITS))
     draw_parser.add_argument("count", type=int)
     draw_parser.add_argument("--seed", type=int, default=1)
     draw_parser.add_argument("--files", nargs="*", default=[], help="draw from these files only")
-    due_parser = commands.add_parser("draw-due")
+    due_parser = commands.add_parser(
+        "draw-due", help=f"draw the rows still due, one for every {LINES_PER_ROW} lines of logic")
     due_parser.add_argument("units", nargs="*", help="units, all when none is named")
     due_parser.add_argument("--seed", type=int, default=1)
-    follow_parser = commands.add_parser("follow")
+    follow_parser = commands.add_parser("follow",
+                                        help="move rows to the line that now holds their old text")
     follow_parser.add_argument("--keep-gone", action="store_true")
+    command_help = {
+        "run": "apply each row to a copy of the tree and run its test",
+        "seek": "find the narrowest test that kills each row without one",
+    }
     for name in ("run", "seek"):
-        sub = commands.add_parser(name)
+        sub = commands.add_parser(name, help=command_help[name])
         sub.add_argument("--build", default=str(ROOT / "build" / "mutants"))
         sub.add_argument("--jobs", type=int, default=2)
         sub.add_argument("--timeout", type=int, default=1200, help="seconds of one test")
@@ -750,9 +749,9 @@ def main():
             sub.add_argument("--max-seconds", type=float, default=120,
                              help="cases that ran longer unchanged are not tried")
     args = parser.parse_args()
-    return {"count": count, "draw": draw, "draw-due": draw_due, "follow": follow, "run": run,
-            "seek": seek}[
-        args.command](args)
+    actions = {"count": count, "draw": draw, "draw-due": draw_due, "follow": follow, "run": run,
+               "seek": seek}
+    return actions[args.command](args)
 
 
 if __name__ == "__main__":
