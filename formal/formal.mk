@@ -1,5 +1,3 @@
-# formal proofs and their assertion twins in simulation, included by the Makefile
-
 SBY ?= sby
 FORMAL_BUILD ?= $(BUILD)/formal
 # wall-clock limit of one proof in seconds, a proof cut off by it fails
@@ -61,7 +59,9 @@ FORMAL_SIM_PARAMS_mont_mul.w16 :=
 FORMAL_SIM_FILES_mul_parts := rtl/bnt_pkg.sv -F rtl/mont_mul.f \
   $(addprefix formal/mul/,bnt_prefix_adder_formal.sv bnt_mul_adder_formal.sv bnt_mul_leaf_formal.sv \
   bnt_mul_tree_formal.sv bnt_mul_product_formal.sv bnt_mul_low_formal.sv bnt_mul_reduce_formal.sv) \
-  formal/mont_mul/bnt_mul_parts_formal_sva.sv formal/mont_mul/bnt_mul_parts_formal_tb.sv
+  $(addprefix formal/mont_mul/,bnt_prefix_adder_formal_sva.sv bnt_mul_adder_formal_sva.sv \
+  bnt_mul_leaf_formal_sva.sv bnt_mul_tree_formal_sva.sv bnt_mul_product_formal_sva.sv \
+  bnt_mul_low_formal_sva.sv bnt_mul_reduce_formal_sva.sv bnt_mul_parts_formal_tb.sv)
 FORMAL_SIM_TOP_mul_parts := bnt_mul_parts_formal_tb
 FORMAL_SIM_DUT_mul_parts := bnt_mul_adder bnt_mul_leaf bnt_mul_tree bnt_mul_product bnt_mul_low bnt_mul_reduce
 FORMAL_SIM_PARAMS_mul_parts.w16 :=

@@ -81,9 +81,11 @@ module bnt_cmd_queue_formal
   logic [FLIGHT_W-1:0] in_flight_r;
   status_code_e written_code;
   logic own_code;
+  int unsigned running_count;
 
-  // a reset of RESET_CYCLES at the start. Simulation takes more than one, because the
-  // unit's own assertions see a reset that ends on the first edge as already over.
+  // a reset of RESET_CYCLES at the start
+  // simulation needs more than one cycle because the unit's own assertions take a reset that
+  // ends on the first edge as already over
   always_ff @(posedge i_clk) begin
     if (!rst_n) reset_count_r <= reset_count_r + 1'b1;
   end
@@ -104,8 +106,9 @@ module bnt_cmd_queue_formal
     end
   end
 
-  // descriptor fetch answered with two beats. The ring index is placed in the source and
-  // destination addresses, so that a job can be traced to its ring entry.
+  // descriptor fetch answered with two beats
+  // the ring index is placed in the source and destination addresses, so that a job can be
+  // traced to its ring entry
   assign dfetch_fire = dfetch_valid && i_dfetch_ready;
   assign desc_valid = (desc_owed_r != '0) && i_desc_go;
   assign desc_last = (desc_owed_r == 2'd1);
@@ -242,9 +245,8 @@ module bnt_cmd_queue_formal
   assign o_ok_order = !rst_n || !swr_fire ||
       ((swr_addr == RING_BASE + (AXI_ADDR_W'(expect_r) << DESC_SHIFT)) && (expect_r != head_r));
   assign o_ok_status = !rst_n || !swr_fire || own_code || (swr_data[31:8] == INDEX_W'(expect_r));
+  assign running_count = $countones(running_r);
   assign o_ok_in_flight = !rst_n || ((in_flight_r <= FLIGHT_W'(JOBS_IN_FLIGHT)) &&
-      (jobs <= 3'(JOBS_IN_FLIGHT)) && ($countones(
-      running_r
-  ) <= JOBS_IN_FLIGHT));
+      (jobs <= 3'(JOBS_IN_FLIGHT)) && (running_count <= JOBS_IN_FLIGHT));
 
 endmodule

@@ -18,6 +18,10 @@ module bnt_cmd_queue_formal_sva
 
   localparam int unsigned DESC_SHIFT = $clog2(DESC_BYTES);
 
+  int unsigned running_count;
+
+  assign running_count = $countones(i_running);
+
   cmdq_order :
   assert property (@(posedge i_clk)
       i_rst_n && i_swr_fire |->
@@ -30,9 +34,7 @@ module bnt_cmd_queue_formal_sva
   cmdq_in_flight :
   assert property (@(posedge i_clk)
       i_rst_n |-> i_in_flight <= JOBS_IN_FLIGHT && i_jobs <= JOBS_IN_FLIGHT &&
-      $countones(
-      i_running
-  ) <= JOBS_IN_FLIGHT);
+      running_count <= JOBS_IN_FLIGHT);
 
 endmodule
 

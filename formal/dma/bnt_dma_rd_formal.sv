@@ -80,8 +80,9 @@ module bnt_dma_rd_formal
   logic quiet;
   logic [TIMER_W-1:0] timer_r;
 
-  // a reset of RESET_CYCLES at the start. Simulation takes more than one, because the
-  // unit's own assertions see a reset that ends on the first edge as already over.
+  // a reset of RESET_CYCLES at the start
+  // simulation needs more than one cycle because the unit's own assertions take a reset that
+  // ends on the first edge as already over
   always_ff @(posedge i_clk) begin
     if (!rst_n) reset_count_r <= reset_count_r + 1'b1;
   end

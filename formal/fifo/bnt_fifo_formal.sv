@@ -90,8 +90,8 @@ module bnt_fifo_formal #(
   assign o_ok_count = !rst_n || ((count_r <= COUNT_W'(DEPTH)) &&
       (!track_valid_r || (track_ahead_r < count_r)));
 
-  // The FIFO's own pointers and the slot of the tracked entry. These make the
-  // properties inductive, so deep builds need not be searched to full occupancy.
+  // the fifo's own pointers and the slot of the tracked entry
+  // these make the properties inductive, so deep builds need not be searched to full occupancy
   function automatic logic [INDEX_W-1:0] wrap(input logic [INDEX_W-1:0] index);
     return (index >= INDEX_W'(DEPTH)) ? index - INDEX_W'(DEPTH) : index;
   endfunction

@@ -2,20 +2,20 @@ module bnt_fifo_formal_sva #(
     parameter int unsigned WIDTH = 8,
     parameter int unsigned DEPTH = 4
 ) (
-    input logic                       i_clk,
-    input logic                       i_rst_n,
-    input logic                       i_pop,
-    input logic [          WIDTH-1:0] i_data_out,
-    input logic                       i_empty,
-    input logic                       i_full,
-    input logic [$clog2(DEPTH+1)-1:0] i_count,
-    input logic                       i_track_valid,
-    input logic [$clog2(DEPTH+1)-1:0] i_track_ahead,
-    input logic [          WIDTH-1:0] i_track_data,
-    input logic [$clog2(DEPTH+1)-1:0] i_fifo_count,
-    input logic [$clog2(DEPTH+1)-1:0] i_rd_ptr,
-    input logic [$clog2(DEPTH+1)-1:0] i_wr_ptr,
-    input logic [    DEPTH-1:0][WIDTH-1:0] i_entries
+    input logic                                  i_clk,
+    input logic                                  i_rst_n,
+    input logic                                  i_pop,
+    input logic [          WIDTH-1:0]            i_data_out,
+    input logic                                  i_empty,
+    input logic                                  i_full,
+    input logic [$clog2(DEPTH+1)-1:0]            i_count,
+    input logic                                  i_track_valid,
+    input logic [$clog2(DEPTH+1)-1:0]            i_track_ahead,
+    input logic [          WIDTH-1:0]            i_track_data,
+    input logic [$clog2(DEPTH+1)-1:0]            i_fifo_count,
+    input logic [$clog2(DEPTH+1)-1:0]            i_rd_ptr,
+    input logic [$clog2(DEPTH+1)-1:0]            i_wr_ptr,
+    input logic [          DEPTH-1:0][WIDTH-1:0] i_entries
 );
 
   // pointers are passed in so that the assertions use their sampled values
@@ -24,7 +24,7 @@ module bnt_fifo_formal_sva #(
   endfunction
 
   fifo_order :
-  assert property (@(posedge i_clk) 
+  assert property (@(posedge i_clk)
       i_rst_n && i_pop && i_track_valid && i_track_ahead == '0 |-> i_data_out == i_track_data);
 
   fifo_empty :
@@ -38,7 +38,8 @@ module bnt_fifo_formal_sva #(
 
   fifo_pointers :
   assert property (@(posedge i_clk)
-      i_rst_n |-> i_fifo_count == i_count && i_rd_ptr < DEPTH && i_wr_ptr == slot(i_rd_ptr, i_count));
+      i_rst_n |->
+      i_fifo_count == i_count && i_rd_ptr < DEPTH && i_wr_ptr == slot(i_rd_ptr, i_count));
 
   fifo_tracked_slot :
   assert property (@(posedge i_clk)

@@ -16,11 +16,8 @@ module bnt_mont_mul_formal_sva
   localparam int unsigned DOUBLE_W = 2 * FIELD_W;
 
   mul_latency :
-  assert property (@(posedge i_clk) i_rst_n && $past(
-      i_rst_n, MUL_LATENCY
-  ) |-> i_valid_out == $past(
-      i_valid, MUL_LATENCY
-  ));
+  assert property (@(posedge i_clk)
+      i_rst_n && $past(i_rst_n, MUL_LATENCY) |-> i_valid_out == $past(i_valid, MUL_LATENCY));
 
   mul_bound :
   assert property (@(posedge i_clk) i_rst_n && i_valid_out |-> i_c < P);
@@ -29,11 +26,7 @@ module bnt_mont_mul_formal_sva
   assert property (@(posedge i_clk)
       i_rst_n && i_valid_out |->
       ((DOUBLE_W'(i_c) << FIELD_W) % DOUBLE_W'(P)) ==
-      ((DOUBLE_W'($past(
-      i_a, MUL_LATENCY
-  )) * DOUBLE_W'($past(
-      i_b, MUL_LATENCY
-  ))) % DOUBLE_W'(P)));
+      ((DOUBLE_W'($past(i_a, MUL_LATENCY)) * DOUBLE_W'($past(i_b, MUL_LATENCY))) % DOUBLE_W'(P)));
 
 endmodule
 

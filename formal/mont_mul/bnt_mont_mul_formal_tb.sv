@@ -22,9 +22,7 @@ module bnt_mont_mul_formal_tb #(
 
   // operands below the modulus, with the edge values 0, 1 and p - 1 often
   function automatic logic [FIELD_W-1:0] pick_operand();
-    case ($urandom_range(
-        7, 0
-    ))
+    case ($urandom_range(7, 0))
       0: return '0;
       1: return FIELD_W'(1);
       2: return P - 1'b1;

@@ -38,11 +38,6 @@ module bnt_mont_mul_formal
   always @(posedge i_clk) started <= 1'b1;
   assign rst_n = started;
 
-  always_comb begin
-    assume (i_a < P);
-    assume (i_b < P);
-  end
-
   bnt_mont_mul #(
       .FIELD_W(FIELD_W),
       .MODULUS(256'(P)),
@@ -67,8 +62,8 @@ module bnt_mont_mul_formal
     if (!rst_n) valid_copy <= '0;
   end
 
-  // The proof cuts the product's outputs and assumes what its own proofs show, a plain
-  // product of its operand registers, the high half one cycle after the low half.
+  // the proof cuts the product's outputs and assumes what the product proofs show, a plain
+  // product of its operand registers with the high half one cycle after the low half
   always_ff @(posedge i_clk) begin
     a_product_copy <= {a_product_copy[PRODUCT_LATENCY-1:0], u_dut.a_r};
     b_product_copy <= {b_product_copy[PRODUCT_LATENCY-1:0], u_dut.b_r};
@@ -80,11 +75,6 @@ module bnt_mont_mul_formal
   assign product_hi_plain = DOUBLE_W'(a_product_copy[PRODUCT_LATENCY]) *
       DOUBLE_W'(b_product_copy[PRODUCT_LATENCY]);
 
-  always_comb begin
-    if (steps >= 8'(PRODUCT_LATENCY)) assume (u_dut.product_lo == product_lo_plain[FIELD_W-1:0]);
-    if (steps > 8'(PRODUCT_LATENCY)) assume (u_dut.product_hi == product_hi_plain[DOUBLE_W-1:FIELD_W]);
-  end
-
   assign a_issued = a_copy[MUL_LATENCY-1];
   assign b_issued = b_copy[MUL_LATENCY-1];
 
@@ -93,6 +83,14 @@ module bnt_mont_mul_formal
   assign mb = FIELD_W'(product[FIELD_W-1:0] * Q);
   assign reduced = (WIDE_W'(c_out) << FIELD_W);
   assign target = WIDE_W'(product) + WIDE_W'(mb) * WIDE_W'(P);
+
+  always_comb begin
+    assume (i_a < P);
+    assume (i_b < P);
+    if (steps >= 8'(PRODUCT_LATENCY)) assume (u_dut.product_lo == product_lo_plain[FIELD_W-1:0]);
+    if (steps > 8'(PRODUCT_LATENCY))
+      assume (u_dut.product_hi == product_hi_plain[DOUBLE_W-1:FIELD_W]);
+  end
 
   always_comb begin
     if (rst_n) begin

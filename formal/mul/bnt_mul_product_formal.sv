@@ -54,9 +54,8 @@ module bnt_mul_product_formal
       .o_product_hi(product_hi)
   );
 
-  // The proof cuts the leaf outputs and the tree outputs, so leaf_product, sum and
-  // carry are free there and what follows must hold for any of their values.
-  // Simulation runs the real leaves and tree.
+  // the proof cuts the leaf and tree outputs, so leaf_product, sum and carry are free there
+  // and what follows must hold for any of their values, while simulation runs the real ones
   assign x_leaf = u_dut.x_2;
   assign y_leaf = u_dut.y_2;
   assign leaf_product = u_dut.leaf_product;
@@ -94,8 +93,8 @@ module bnt_mul_product_formal
     logic [8:0][PRODUCT_W-1:0] level_2;
     logic [2:0][PRODUCT_W-1:0] level_1;
     for (int i = 0; i < 9; i++) begin
-      level_2[i] = combine(PRODUCT_W'(leaf[3*i]), PRODUCT_W'(leaf[3*i+1]), PRODUCT_W'(leaf[3*i+2]),
-                           HALF_2);
+      level_2[i] =
+          combine(PRODUCT_W'(leaf[3*i]), PRODUCT_W'(leaf[3*i+1]), PRODUCT_W'(leaf[3*i+2]), HALF_2);
     end
     for (int i = 0; i < 3; i++) begin
       level_1[i] = combine(level_2[3*i], level_2[3*i+1], level_2[3*i+2], HALF_1);
@@ -138,9 +137,9 @@ module bnt_mul_product_formal
     $error("%0d karatsuba terms for %0d product rows", terms(), ROWS - 1);
   end
 
-  // Each leaf's rows must add up to its own karatsuba weight times the leaf. A sum of
-  // all rows against the whole merge is not decided by the solver, so leaves are
-  // checked one at a time with the merge taken on that leaf alone.
+  // each leaf's rows must add up to its karatsuba weight times the leaf
+  // a sum of all rows against the whole merge is not decided by the solver, so leaves are
+  // checked one at a time with the merge taken on that leaf alone
   for (genvar leaf = 0; leaf < MUL_LEAVES; leaf++) begin : g_leaf
     localparam logic [PRODUCT_W-1:0] CONSTANT = leaf_constant(leaf);
 
@@ -161,7 +160,6 @@ module bnt_mul_product_formal
       leaf_weighted[leaf] = CONSTANT + merge(alone);
       leaf_rows[leaf] = '0;
       for (int term = 0; term < MUL_TERMS; term++) leaf_rows[leaf] += term_rows[term];
-      assert (leaf_rows[leaf] == leaf_weighted[leaf]);
     end
   end
 
@@ -182,6 +180,10 @@ module bnt_mul_product_formal
     if (steps != 8'hff) steps <= steps + 8'd1;
   end
 
+  for (genvar leaf = 0; leaf < MUL_LEAVES; leaf++) begin : g_leaf_check
+    always_comb assert (leaf_rows[leaf] == leaf_weighted[leaf]);
+  end
+
   always_comb begin
     if (steps >= 8'(SPLIT_LATENCY)) begin
       assert (x_leaf == a_copy[SPLIT_LATENCY-1]);
@@ -189,7 +191,8 @@ module bnt_mul_product_formal
     end
     assert (rows[ROWS-1] + CONSTANTS == '0);
     if (steps >= 8'(ADD_LATENCY)) assert (product_lo == total_copy[ADD_LATENCY-1][FIELD_W-1:0]);
-    if (steps > 8'(ADD_LATENCY)) assert (product_hi == total_copy[ADD_LATENCY][PRODUCT_W-1:FIELD_W]);
+    if (steps > 8'(ADD_LATENCY))
+      assert (product_hi == total_copy[ADD_LATENCY][PRODUCT_W-1:FIELD_W]);
   end
 
 endmodule

@@ -25,9 +25,6 @@ module bnt_mul_reduce_formal
   logic [WIDE_W-1:0] reduced;
   logic [WIDE_W-1:0] target;
 
-  // any product of two canonical operands
-  always_comb assume (i_product < DOUBLE_W'(P) * DOUBLE_W'(P));
-
   // the same low product, alignment and reduction as the multiplier
   bnt_mul_low #(
       .FIELD_W(FIELD_W),
@@ -68,6 +65,9 @@ module bnt_mul_reduce_formal
   assign mb = FIELD_W'(product_issued[FIELD_W-1:0] * Q);
   assign reduced = (WIDE_W'(c) << FIELD_W);
   assign target = WIDE_W'(product_issued) + WIDE_W'(mb) * WIDE_W'(P);
+
+  // any product of two canonical operands
+  always_comb assume (i_product < DOUBLE_W'(P) * DOUBLE_W'(P));
 
   always_comb begin
     if (steps >= 8'(LATENCY)) begin

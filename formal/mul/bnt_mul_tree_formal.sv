@@ -45,10 +45,10 @@ module bnt_mul_tree_formal
       .o_carry(carry)
   );
 
-  // Each level replaces every group of three rows by two with the same sum and copies
-  // the rest. A sum over all rows at once is not decided by the solver, so every column
-  // of every compressor is checked as a full adder, its carry one column up and the
-  // top column's carry dropped, which gives the same sum modulo 2^WIDTH.
+  // each level replaces every group of three rows by two with the same sum and copies the rest
+  // a sum over all rows at once is not decided by the solver, so every column of every
+  // compressor is checked as a full adder, its carry one column up and the top column's carry
+  // dropped, which gives the same sum modulo 2^WIDTH
   for (genvar level = 0; level < LEVELS; level++) begin : g_level
     localparam int unsigned IN_ROWS = mul_tree_rows(ROWS, level);
     localparam int unsigned OUT_ROWS = mul_tree_rows(ROWS, level + 1);
@@ -59,9 +59,8 @@ module bnt_mul_tree_formal
     logic [OUT_ROWS-1:0][WIDTH-1:0] rows_out;
     logic [OUT_ROWS-1:0][WIDTH-1:0] rows_copy;
     logic [IN_ROWS-1:0][WIDTH-1:0] rows_before;
+    logic [OUT_ROWS-1:0][WIDTH-1:0] rows_expected;
     logic [1:0] bits;
-    logic [WIDTH-1:0] column_sum;
-    logic [WIDTH-1:0] column_carry;
 
     assign rows_in  = u_dut.g_tree.g_level[level].rows_in;
     assign rows_nxt = u_dut.g_tree.g_level[level].rows_nxt;
@@ -78,25 +77,30 @@ module bnt_mul_tree_formal
     end
 
     always_comb begin
-      assert (rows_in == rows_before);
+      rows_expected = '0;
       for (int group = 0; group < GROUPS; group++) begin
-        column_sum = '0;
-        column_carry = '0;
         for (int column = 0; column < WIDTH; column++) begin
           bits = 2'(rows_in[3*group][column]) + 2'(rows_in[3*group+1][column]) +
               2'(rows_in[3*group+2][column]);
-          column_sum[column] = bits[0];
-          if (column + 1 < WIDTH) column_carry[column+1] = bits[1];
+          rows_expected[2*group][column] = bits[0];
+          if (column + 1 < WIDTH) rows_expected[2*group+1][column+1] = bits[1];
         end
-        assert (rows_nxt[2*group] == column_sum && rows_nxt[2*group+1] == column_carry);
       end
       for (int rest = 0; rest < IN_ROWS - 3 * GROUPS; rest++) begin
-        assert (rows_nxt[2*GROUPS+rest] == rows_in[3*GROUPS+rest]);
+        rows_expected[2*GROUPS+rest] = rows_in[3*GROUPS+rest];
       end
+    end
+  end
+
+  for (genvar level = 0; level < LEVELS; level++) begin : g_level_check
+    always_comb begin
+      assert (g_level[level].rows_in == g_level[level].rows_before);
+      assert (g_level[level].rows_nxt == g_level[level].rows_expected);
       if (registered(level)) begin
-        if (steps != '0) assert (rows_out == rows_copy);
+        if (steps != '0) assert (g_level[level].rows_out == g_level[level].rows_copy);
+      end else begin
+        assert (g_level[level].rows_out == g_level[level].rows_nxt);
       end
-      else assert (rows_out == rows_nxt);
     end
   end
 

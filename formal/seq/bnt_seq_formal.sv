@@ -35,7 +35,7 @@ module bnt_seq_formal
     output logic                 o_ok_tw
 );
 
-  localparam int unsigned BUFS = 2;
+  localparam int unsigned BUFFERS = 2;
 
   logic [1:0] reset_count_r = '0;
   logic rst_n;
@@ -75,18 +75,18 @@ module bnt_seq_formal
   logic [JOB_ID_W-1:0] cmp_slot_r;
   logic [1:0] read_count_r;
   logic read_head_r;
-  logic [BUFS-1:0][JOB_ID_W-1:0] read_slot_r;
-  logic [BUFS-1:0] read_buf_r;
+  logic [BUFFERS-1:0][JOB_ID_W-1:0] read_slot_r;
+  logic [BUFFERS-1:0] read_buf_r;
   logic [JOB_SLOTS-1:0] st_owed_r;
   logic [JOB_SLOTS-1:0] st_read_r;
   logic [JOB_ID_W-1:0] read_slot;
   logic read_buf;
 
   // buffer owners
-  logic [BUFS-1:0] sp_held_r;
-  logic [BUFS-1:0][JOB_ID_W-1:0] sp_owner_r;
-  logic [BUFS-1:0] tw_held_r;
-  logic [BUFS-1:0][JOB_ID_W-1:0] tw_owner_r;
+  logic [BUFFERS-1:0] sp_held_r;
+  logic [BUFFERS-1:0][JOB_ID_W-1:0] sp_owner_r;
+  logic [BUFFERS-1:0] tw_held_r;
+  logic [BUFFERS-1:0][JOB_ID_W-1:0] tw_owner_r;
   logic sp_take;
   logic [JOB_ID_W-1:0] fail_slot;
   logic fail;
@@ -96,15 +96,17 @@ module bnt_seq_formal
   logic ok_tw_take;
   logic ok_tw_use;
 
-  // a reset of RESET_CYCLES at the start. Simulation takes more than one, because the
-  // unit's own assertions see a reset that ends on the first edge as already over.
+  // a reset of RESET_CYCLES at the start
+  // simulation needs more than one cycle because the unit's own assertions take a reset that
+  // ends on the first edge as already over
   always_ff @(posedge i_clk) begin
     if (!rst_n) reset_count_r <= reset_count_r + 1'b1;
   end
   assign rst_n = (reset_count_r == 2'(RESET_CYCLES));
 
-  // Resident jobs of any kind, with free wait masks. Slots follow job order, as the command
-  // queue hands them out, unless ANY_SLOT lets a job take any free slot.
+  // resident jobs of any kind with free wait masks
+  // slots follow job order as the command queue hands them out, unless ANY_SLOT lets a job
+  // take any free slot
   always_ff @(posedge i_clk) begin
     if (!rst_n) next_slot_r <= '0;
     else if (job_valid && job_ready) next_slot_r <= next_slot_r + 1'b1;
@@ -227,9 +229,9 @@ module bnt_seq_formal
       .o_wr_err_first    ()
   );
 
-  // A buffer is taken by the request that first writes it and given back when the store
-  // has read it, when the job's compute is done, or when the job fails or is flushed.
-  // Failure and flush are not visible at the ports, so they are read from the sequencer.
+  // a buffer is taken by the request that first writes it and given back when the store has
+  // read it, when the job's compute is done, or when the job fails or is flushed
+  // failure and flush are not visible at the ports, so they are read from the sequencer
   assign fail = u_dut.u_resident.error_finish;
   assign fail_slot = u_dut.u_resident.cmp_slot;
   assign flush = u_dut.u_resident.flush;
@@ -240,7 +242,7 @@ module bnt_seq_formal
       sp_held_r <= '0;
       tw_held_r <= '0;
     end else begin
-      for (int unsigned buffer = 0; buffer < BUFS; buffer++) begin
+      for (int unsigned buffer = 0; buffer < BUFFERS; buffer++) begin
         if (st_read_done && read_buf == 1'(buffer)) sp_held_r[buffer] <= 1'b0;
         if (fail && sp_owner_r[buffer] == fail_slot) sp_held_r[buffer] <= 1'b0;
         if (cmp_done && tw_owner_r[buffer] == cmp_slot_r) tw_held_r[buffer] <= 1'b0;

@@ -23,7 +23,8 @@ module bnt_seq_formal_sva
 
   seq_sp_compute :
   assert property (@(posedge i_clk)
-      i_rst_n && i_cmp_fire |-> i_sp_held[i_cmp.buf_sel] && i_sp_owner[i_cmp.buf_sel] == i_cmp.slot);
+      i_rst_n && i_cmp_fire |->
+      i_sp_held[i_cmp.buf_sel] && i_sp_owner[i_cmp.buf_sel] == i_cmp.slot);
 
   seq_sp_store :
   assert property (@(posedge i_clk)
