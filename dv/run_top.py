@@ -275,8 +275,8 @@ def main():
             if problem:
                 case.verdict, case.detail = "fail", problem
 
-        # one build per parameter set; without a build step the first run of a
-        # set fills the simulator's cache before the others start
+        # one build per parameter set, and without a build step the first run of a set fills
+        # the simulator's cache before the others start
         ready = [c for c in cases if c.verdict is None]
         groups = {}
         for case in ready:

@@ -545,8 +545,9 @@ case("same_dst_order", "pairs and triples of small jobs from different sources t
       {"op": "jobs", "jobs": [job(1, "s4", "d3", 320)]}])
 
 # reset at points of a job's life
-# the idle counts place each reset in the named phase of a job, with a memory without stalls so that the timing repeats;
-# memory contents at the reset points confirmed the last three points in a run of this case, the first three are estimated
+# the idle counts place each reset in the named phase of a job, with a memory without stalls so that the timing repeats
+# memory contents at the reset points confirmed the last three points in a run of this case, and the first three are
+# estimated
 RESET_POINTS = [("descriptor fetch", 20), ("load", 330), ("compute", 900), ("store", 1700),
                 ("wait for the last write response, just before the status write", 1825), ("status write", 1880)]
 reset_bufs = {"a": buf(0x200000, 256, "random"), "m": buf(0x208000, 256), "s": buf(0x210000, 64, "random")}
@@ -636,8 +637,8 @@ case("read_error_queued", "a read error in the middle of a load while a job of a
           {"type": "forward", "log_n": 5, "layout": 1, "src": "c", "dst": "d", "expect": "DONE"}]}])
 
 # abort at different moments
-# the store points were found by reading the destination beats at several times in a run of this case; long write
-# latency widens the wait for the write responses
+# the store points were found by reading the destination beats at several times in a run of this case
+# long write latency widens the wait for the write responses
 ABORT_STORE_IDLE = 1975
 ABORT_RESPONSE_IDLE = 2150
 case("abort_moments", "abort with a job loading, storing or waiting for write responses, with the queue idle and twice in a row, each followed by a job",
@@ -736,8 +737,9 @@ case("pointwise_chain", "pointwise jobs whose second source is the destination o
          {"type": "pointwise", "log_n": 6, "src": "x", "src2": "k", "dst": "k", "expect": "DONE"}]}])
 
 # two-lane performance
-# the specification sets no period for two lanes, so the bound is an upper limit, not a target: the issue cycles of one job
-# plus a load and a store that overlap nothing, at 80% ready, plus the read and write latency
+# the specification sets no period for two lanes, so the bound is an upper limit and not a target
+# it adds the issue cycles of one job, a load and a store that overlap nothing at 80% ready, and the read and write
+# latency
 TWO_LANE_ISSUE = (1 << 11) * 12 // 2
 TWO_LANE_MOVE = 2 * (1 << 12) // 2 * 5 // 4
 TWO_LANE_BOUND = TWO_LANE_ISSUE + TWO_LANE_MOVE + 150 + 20

@@ -105,7 +105,7 @@ def size_case(name, spec, sizes, config, values=None):
 for name, spec, sizes, config in SIZE_BUILDS:
     size_case(name, spec, sizes, config)
 
-# LOG_ONCHIP 7, 9, 10 and 11 at small fields; the 16-bit prime has two-adicity 12, which caps MAX_LOG_N
+# LOG_ONCHIP 7, 9, 10 and 11 at small fields, where the two-adicity 12 of the 16-bit prime caps MAX_LOG_N
 OPERANDS = [(0, "zero"), (1, "one"), (2, "pm1"), (-2, "zero"), (-1, "pm1")]
 SWEEP_BUILDS = [
     ("fs_o7_w16_l4", build(4, 7, 16), [8, 11, 12], [150, 20, 20, 1, 271], None),

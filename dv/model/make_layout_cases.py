@@ -260,8 +260,9 @@ write(LONG_OUT, "long_2p20_coset_perf_w32", {
     "wait_cycles": 30000000})
 
 
-# long runs of three passes in layout 0 and with coset: an inverse job checked by direct evaluation of
-# sampled outputs, then, where given, the forward job in place, which must return the seeded source
+# long runs of three passes in layout 0 and with coset
+# the inverse job is checked by direct evaluation of sampled outputs, and the forward job in place, where
+# given, must return the seeded source
 def long_case(name, spec, log_n, layout, coset, round_trip, seed, wait, what):
     case = {"description": what, "build": spec, "config": [150, 20, 20, 1, seed], "seed": seed, "log_n": log_n,
             "job": {"type": "inverse" if layout == 0 or coset else "forward", "layout": layout, "coset": coset},

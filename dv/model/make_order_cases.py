@@ -52,7 +52,7 @@ def buf(addr, n, fill=None):
 
 def overtake_case():
     # the first job of each pair writes its own part of the shared destination slowly, so a
-    # later job that ignored the order rule would be free to write first.
+    # later job that ignored the order rule would be free to write first
     buffers = {
         "sa": buf(0x200000, 64, "random"),
         "sc": buf(0x202000, 32, "random"),

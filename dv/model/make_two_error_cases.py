@@ -25,12 +25,12 @@ def buf(addr, n, fill=None):
     return spec
 
 
-# Every error rule covers one beat, and one rule of each job holds its error response back
-# so that the first response to arrive comes from the burst requested second. The rules
-# follow the order of column and row batches at the ports of this design (rows of 32
-# elements, column batches of 16 columns, row batches of four rows), which the
-# specification leaves free. A design that orders them otherwise fails the check that
-# the bursts were overtaken, and the rules must then move.
+# every error rule covers one beat, and one rule of each job holds its error response back so
+# that the first response to arrive comes from the burst requested second
+# the rules follow the order of column and row batches at the ports of this design (rows of 32
+# elements, column batches of 16 columns, row batches of four rows), which the specification
+# leaves free, so a design that orders them otherwise fails the check that the bursts were
+# overtaken and the rules must then move
 def err(buffer, element, kind, resp, skip=0, delay=0, comment=None):
     step = {"op": "err", "buffer": buffer, "element": element, "kind": kind, "resp": resp}
     if skip:
