@@ -225,7 +225,6 @@ module bnt_cmd_queue
 
   always_ff @(posedge i_clk) begin
     if (hold_r == HOLD_EMPTY && fetch_go) begin
-      hold_seq_r   <= fetch_seq_r;
       hold_index_r <= fetch_index_r;
       hold_addr_r  <= ring_addr(fetch_index_r);
     end
@@ -238,7 +237,15 @@ module bnt_cmd_queue
 
   // descriptor checks, two stages
   always_ff @(posedge i_clk) begin
-    if (hold_r == HOLD_BEATS) begin
+    if (!i_rst_n) begin
+      bad_op_r <= 1'b0;
+      bad_log_n_r <= 1'b0;
+      resident_r <= 1'b0;
+      bad_align_r <= 1'b0;
+      gen_hi_lt_r <= 1'b0;
+      gen_hi_eq_r <= 1'b0;
+      gen_lo_lt_r <= 1'b0;
+    end else if (hold_r == HOLD_BEATS) begin
       bad_op_r <= desc_r.opcode == OP_RESERVED;
       bad_log_n_r <= desc_r.log_n == 0 || desc_r.log_n > LOG_N_W'(MAX_LOG_N);
       resident_r <= desc_r.log_n <= LOG_N_W'(LOG_ONCHIP);
@@ -253,8 +260,13 @@ module bnt_cmd_queue
       /* verilator lint_on UNSIGNED */
       gen_hi_eq_r <= desc_r.coset_gen[SLOT_W-1:HALF_W] == FIELD_MODULUS[SLOT_W-1:HALF_W];
       gen_lo_lt_r <= desc_r.coset_gen[HALF_W-1:0] < FIELD_MODULUS[HALF_W-1:0];
-      src_end_r <= range_end(desc_r.src, vec_len_r);
-      dst_end_r <= range_end(desc_r.dst, vec_len_r);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (hold_r == HOLD_BEATS) begin
+      src_end_r  <= range_end(desc_r.src, vec_len_r);
+      dst_end_r  <= range_end(desc_r.dst, vec_len_r);
       src2_end_r <= range_end(desc_r.src2, vec_len_r);
     end
   end
@@ -282,13 +294,19 @@ module bnt_cmd_queue
   end
 
   always_ff @(posedge i_clk) begin
-    if (hold_r == HOLD_CHECK) begin
-      bad_desc_r <= bad_op_r || bad_log_n_r || bad_align_r ||
-          (desc_r.opcode != OP_POINTWISE && desc_r.coset &&
-           !(gen_hi_lt_r || (gen_hi_eq_r && gen_lo_lt_r))) ||
-          (!resident_r && source_overlap);
-      wait_load_r <= wait_load;
-      wait_store_r <= wait_store;
+    if (!i_rst_n) begin
+      bad_desc_r   <= 1'b0;
+      wait_load_r  <= '0;
+      wait_store_r <= '0;
+    end else begin
+      if (hold_r == HOLD_CHECK) begin
+        bad_desc_r <= bad_op_r || bad_log_n_r || bad_align_r ||
+            (desc_r.opcode != OP_POINTWISE && desc_r.coset &&
+             !(gen_hi_lt_r || (gen_hi_eq_r && gen_lo_lt_r))) ||
+            (!resident_r && source_overlap);
+        wait_load_r <= wait_load;
+        wait_store_r <= wait_store;
+      end
     end
   end
 
@@ -348,8 +366,10 @@ module bnt_cmd_queue
       fetch_seq_r <= '0;
       tail_seq_r  <= '0;
       in_flight_r <= '0;
+      hold_seq_r  <= '0;
     end else begin
       if (hold_r == HOLD_EMPTY && fetch_go) begin
+        hold_seq_r <= fetch_seq_r;
         entry_state_r[fetch_seq_r] <= ENTRY_QUEUED;
         fetch_seq_r <= fetch_seq_r + 1'b1;
       end
@@ -370,16 +390,20 @@ module bnt_cmd_queue
   end
 
   always_ff @(posedge i_clk) begin
-    if (hold_r == HOLD_CHECK) begin
-      entry_r[hold_seq_r].index <= hold_index_r;
-      entry_r[hold_seq_r].irq <= desc_r.irq;
-      entry_r[hold_seq_r].has_writes <= 1'b0;
-      entry_r[hold_seq_r].dst <= desc_r.dst;
-      entry_r[hold_seq_r].dst_end <= dst_end_r;
+    if (!i_rst_n) begin
+      for (int unsigned slot = 0; slot < JOB_SLOTS; slot++) entry_r[slot].has_writes <= 1'b0;
+    end else begin
+      if (hold_r == HOLD_CHECK) begin
+        entry_r[hold_seq_r].index <= hold_index_r;
+        entry_r[hold_seq_r].irq <= desc_r.irq;
+        entry_r[hold_seq_r].has_writes <= 1'b0;
+        entry_r[hold_seq_r].dst <= desc_r.dst;
+        entry_r[hold_seq_r].dst_end <= dst_end_r;
+      end
+      if (job_fire) entry_r[hold_seq_r].has_writes <= 1'b1;
+      if (hold_finish) entry_r[hold_seq_r].result <= hold_status;
+      if (i_result_valid) entry_r[i_result_slot].result <= i_result;
     end
-    if (job_fire) entry_r[hold_seq_r].has_writes <= 1'b1;
-    if (hold_finish) entry_r[hold_seq_r].result <= hold_status;
-    if (i_result_valid) entry_r[i_result_slot].result <= i_result;
   end
 
   // ring pointers and queue errors

@@ -169,17 +169,29 @@ module bnt_seq_bitrev
   end
 
   always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      log_n_r <= '0;
+      check_r <= 1'b0;
+      middle_last_r <= '0;
+      middle_step_r <= '0;
+    end else begin
+      if (i_start && state_r == BR_IDLE) begin
+        log_n_r <= i_log_n;
+        check_r <= i_check;
+      end
+      // m runs over log_n - 2 * GROUP_LOG bits, scan_high_r holds it at the top of the field
+      if (state_r == BR_SETUP) begin
+        middle_last_r <= ~(~middle_t'(0) << (log_n_r - LOG_N_W'(2 * GROUP_LOG)));
+        middle_step_r <= middle_t'(1) << (LOG_N_W'(MIDDLE_W + 2 * GROUP_LOG) - log_n_r);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (i_start && state_r == BR_IDLE) begin
       job_slot_r <= i_slot;
-      log_n_r <= i_log_n;
-      check_r <= i_check;
       base_r[LD] <= i_src;
       base_r[ST] <= i_dst;
-    end
-    // m runs over log_n - 2 * GROUP_LOG bits, scan_high_r holds it at the top of the field
-    if (state_r == BR_SETUP) begin
-      middle_last_r <= ~(~middle_t'(0) << (log_n_r - LOG_N_W'(2 * GROUP_LOG)));
-      middle_step_r <= middle_t'(1) << (LOG_N_W'(MIDDLE_W + 2 * GROUP_LOG) - log_n_r);
     end
     if (state_r == BR_RUN && finish) status_r <= final_status;
   end
@@ -199,8 +211,16 @@ module bnt_seq_bitrev
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        scan_end_r[channel]   <= 1'b1;
-        pick_valid_r[channel] <= 1'b0;
+        scan_middle_r[channel] <= '0;
+        scan_high_r[channel]   <= '0;
+        scan_part_r[channel]   <= 1'b0;
+        scan_slot_r[channel]   <= '0;
+        scan_buf_r[channel]    <= 1'b0;
+        scan_end_r[channel]    <= 1'b1;
+        pick_valid_r[channel]  <= 1'b0;
+        pick_slot_r[channel]   <= '0;
+        pick_buf_r[channel]    <= 1'b0;
+        pick_close_r[channel]  <= 1'b0;
       end else if (state_r == BR_SETUP) begin
         scan_middle_r[channel] <= '0;
         scan_high_r[channel]   <= '0;

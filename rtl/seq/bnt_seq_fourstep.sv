@@ -311,9 +311,18 @@ module bnt_seq_fourstep
     end
   end
 
+  // job mode
   always_ff @(posedge i_clk) begin
-    if (i_start && state_r == FS_IDLE) begin
-      slot_r <= i_slot;
+    if (!i_rst_n) begin
+      forward_r <= 1'b0;
+      pointwise_r <= 1'b0;
+      coset_r <= 1'b0;
+      reverse_first_r <= 1'b0;
+      reverse_last_r <= 1'b0;
+      log_n_r <= '0;
+      last_axis_r <= '0;
+      batches_r <= '0;
+    end else if (i_start && state_r == FS_IDLE) begin
       forward_r <= i_opcode == OP_FORWARD;
       pointwise_r <= i_opcode == OP_POINTWISE;
       coset_r <= i_coset && i_opcode != OP_POINTWISE;
@@ -322,13 +331,19 @@ module bnt_seq_fourstep
       log_n_r <= i_log_n;
       last_axis_r <= i_opcode == OP_POINTWISE ? 2'd1 :
           i_log_n > LOG_N_W'(2 * LOG_ONCHIP - 3) ? 2'd3 : 2'd2;
-      src_r <= i_src;
-      dst_r <= i_dst;
+      batches_r <= batch_t'(1) << (i_log_n - LOG_N_W'(LOG_ONCHIP));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_start && state_r == FS_IDLE) begin
+      slot_r <= i_slot;
+      src_r  <= i_src;
+      dst_r  <= i_dst;
       src2_r <= i_src2;
       root_r <= i_root;
-      gen_r <= i_coset_gen;
+      gen_r  <= i_coset_gen;
       ninv_r <= ninv(i_log_n);
-      batches_r <= batch_t'(1) << (i_log_n - LOG_N_W'(LOG_ONCHIP));
     end
     if (state_r == FS_REPORT) result_r <= final_status;
   end
@@ -343,6 +358,7 @@ module bnt_seq_fourstep
       axi_err_r <= 1'b0;
       abort_r <= 1'b0;
       drop_r <= 1'b0;
+      rev_nc_r <= 1'b0;
     end else begin
       if (i_start && state_r == FS_IDLE) begin
         tw_next_r <= '0;
@@ -375,8 +391,15 @@ module bnt_seq_fourstep
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_start && state_r == FS_IDLE) tw_pass_r <= '0;
-    else if (tw_go) tw_pass_r <= tw_next_r;
+    if (!i_rst_n) begin
+      tw_pass_r <= '0;
+    end else begin
+      if (i_start && state_r == FS_IDLE) tw_pass_r <= '0;
+      else if (tw_go) tw_pass_r <= tw_next_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (keep_ld_error) axi_status_r <= i_ld_done.status;
     else if (keep_st_error) axi_status_r <= i_st_done.status;
     else if (reversing && rev_done && !axi_err_r) axi_status_r <= rev_status;
@@ -458,6 +481,7 @@ module bnt_seq_fourstep
       .BATCH_W   (BATCH_W)
   ) u_req (
       .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
       .i_slot         (slot_r),
       .i_forward      (forward_r),
       .i_pointwise    (pointwise_r),

@@ -178,7 +178,11 @@ module bnt_seq_fourstep_batches
   end
 
   always_ff @(posedge i_clk) begin
-    if (cmp_go) cmp_buf_r <= cmp_batch_r[0];
+    if (!i_rst_n) begin
+      cmp_buf_r <= 1'b0;
+    end else begin
+      if (cmp_go) cmp_buf_r <= cmp_batch_r[0];
+    end
   end
 
   // request valids

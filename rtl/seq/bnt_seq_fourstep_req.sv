@@ -7,6 +7,7 @@ module bnt_seq_fourstep_req
     parameter int unsigned BATCH_W = 2
 ) (
     input logic i_clk,
+    input logic i_rst_n,
 
     input logic [  JOB_ID_W-1:0] i_slot,
     input logic                  i_forward,
@@ -105,19 +106,29 @@ module bnt_seq_fourstep_req
 
   // pointwise chunks are row batches of a single pass
   always_ff @(posedge i_clk) begin
-    if (i_geometry) begin
-      column_r <= !i_pointwise && pass_axis != i_last_axis;
-      coset_pass_r <= i_coset && pass_axis == 2'd1;
-      log_m_r <= i_pointwise ? LOG_N_W'(LOG_ONCHIP) : log_m_of(i_log_n, i_last_axis, pass_axis);
-      pitch_r <= !i_pointwise && pass_axis != i_last_axis ? pitch_of(i_log_n, pass_axis) : '0;
-    end
-    // column batches move to the next block after 2^(pitch-3) batches, row batches every batch
-    if (i_stride) begin
-      wrap_mask_r <= column_r ? ~(~batch_t'(0) << (pitch_r - LOG_N_W'(TILE_LOG_W))) : '0;
-      block_bytes_r <= AXI_ADDR_W'(SLOT_BYTES) <<
-          (column_r ? pitch_r + LOG_N_W'(COLUMN_LOG) : LOG_N_W'(LOG_ONCHIP));
-      block_elems_r <= INDEX_W'(1) <<
-          (column_r ? pitch_r + LOG_N_W'(COLUMN_LOG) : LOG_N_W'(LOG_ONCHIP));
+    if (!i_rst_n) begin
+      column_r <= 1'b0;
+      coset_pass_r <= 1'b0;
+      log_m_r <= '0;
+      pitch_r <= '0;
+      wrap_mask_r <= '0;
+      block_bytes_r <= '0;
+      block_elems_r <= '0;
+    end else begin
+      if (i_geometry) begin
+        column_r <= !i_pointwise && pass_axis != i_last_axis;
+        coset_pass_r <= i_coset && pass_axis == 2'd1;
+        log_m_r <= i_pointwise ? LOG_N_W'(LOG_ONCHIP) : log_m_of(i_log_n, i_last_axis, pass_axis);
+        pitch_r <= !i_pointwise && pass_axis != i_last_axis ? pitch_of(i_log_n, pass_axis) : '0;
+      end
+      // column batches move to the next block after 2^(pitch-3) batches, row batches every batch
+      if (i_stride) begin
+        wrap_mask_r <= column_r ? ~(~batch_t'(0) << (pitch_r - LOG_N_W'(TILE_LOG_W))) : '0;
+        block_bytes_r <= AXI_ADDR_W'(SLOT_BYTES) <<
+            (column_r ? pitch_r + LOG_N_W'(COLUMN_LOG) : LOG_N_W'(LOG_ONCHIP));
+        block_elems_r <= INDEX_W'(1) <<
+            (column_r ? pitch_r + LOG_N_W'(COLUMN_LOG) : LOG_N_W'(LOG_ONCHIP));
+      end
     end
   end
 

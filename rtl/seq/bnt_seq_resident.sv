@@ -96,6 +96,8 @@ module bnt_seq_resident
   // buffer ownership
   logic        [     BUFS-1:0]               tw_busy_r;
   logic        [     BUFS-1:0][JOB_ID_W-1:0] tw_owner_r;
+  logic        [JOB_SLOTS-1:0]               stage_buf_r;
+  logic        [JOB_SLOTS-1:0]               factor_buf_r;
   logic        [     BUFS-1:0]               sp_busy_r;
   logic                                      next_sp_r;
 
@@ -345,7 +347,6 @@ module bnt_seq_resident
         end
       end
     end
-    if (ld_go) sp_buf_r[ld_slot] <= next_sp_r;
   end
 
   // wait masks: the previous occupant of a slot has completed once a new job takes it
@@ -392,6 +393,9 @@ module bnt_seq_resident
       claim_valid_r <= 1'b0;
       tw_req_valid_r <= 1'b0;
       tw_busy_r <= '0;
+      tw_owner_r <= '0;
+      stage_buf_r <= '0;
+      factor_buf_r <= '0;
     end else begin
       if (i_accept) claim_valid_r <= 1'b1;
       else if (claim_go || flush) claim_valid_r <= 1'b0;
@@ -402,6 +406,13 @@ module bnt_seq_resident
       if (claim_go) begin
         if (claim_coset_job) tw_busy_r <= '1;
         else tw_busy_r[tw_first_free] <= 1'b1;
+        if (claim_coset_job) begin
+          for (int unsigned buffer = 0; buffer < BUFS; buffer++) tw_owner_r[buffer] <= claim_slot_r;
+        end else begin
+          tw_owner_r[tw_first_free] <= claim_slot_r;
+        end
+        stage_buf_r[claim_slot_r]  <= claim_coset_job ? 1'b0 : tw_first_free;
+        factor_buf_r[claim_slot_r] <= claim_coset_job ? 1'b1 : tw_first_free;
       end
       for (int unsigned buffer = 0; buffer < BUFS; buffer++) begin
         if (tw_busy_r[buffer] && ((cmp_done && tw_owner_r[buffer] == cmp_slot_r) ||
@@ -424,11 +435,6 @@ module bnt_seq_resident
       claim_gen_r <= i_job.desc.coset_gen;
     end
     if (claim_go) begin
-      if (claim_coset_job) begin
-        for (int unsigned buffer = 0; buffer < BUFS; buffer++) tw_owner_r[buffer] <= claim_slot_r;
-      end else begin
-        tw_owner_r[tw_first_free] <= claim_slot_r;
-      end
       tw_req_r.slot <= claim_slot_r;
       tw_req_r.root <= claim_root_r;
       tw_req_r.log_n <= claim_log_n_r;
@@ -450,17 +456,6 @@ module bnt_seq_resident
     end
   end
 
-  // buffer roles per slot, taken from the claim
-  logic [JOB_SLOTS-1:0] stage_buf_r;
-  logic [JOB_SLOTS-1:0] factor_buf_r;
-
-  always_ff @(posedge i_clk) begin
-    if (claim_go) begin
-      stage_buf_r[claim_slot_r]  <= claim_coset_job ? 1'b0 : tw_first_free;
-      factor_buf_r[claim_slot_r] <= claim_coset_job ? 1'b1 : tw_first_free;
-    end
-  end
-
   // load requests, a pointwise job adds its second source into the factor buffer
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -468,6 +463,7 @@ module bnt_seq_resident
       ld_second_r <= 1'b0;
       sp_busy_r <= '0;
       next_sp_r <= 1'b0;
+      sp_buf_r <= '0;
       read_queue_r <= '0;
       read_head_r <= 1'b0;
       read_count_r <= '0;
@@ -481,6 +477,7 @@ module bnt_seq_resident
         ld_valid_r  <= ld_second_r;
         ld_second_r <= 1'b0;
       end
+      if (ld_go) sp_buf_r[ld_slot] <= next_sp_r;
 
       if (st_fire) read_queue_r[read_head_r^read_count_r[0]] <= st_req_r.buf_sel;
       if (st_read_done) begin
