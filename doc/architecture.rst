@@ -66,8 +66,11 @@ Units
    * - ``bnt_mont_mul``
      - Montgomery multiplier, one product per cycle
    * - ``bnt_twiddle``
-     - root check, stage and factor tables, multiplier shared by the table
-       builds and the factor stream
+     - operand pipeline and multiplier shared by the table builds and the
+       factor stream
+   * - ``bnt_twiddle_schedule``
+     - twiddle request, root check, and the ladder and copy schedule of the
+       stage and factor tables
    * - ``bnt_twiddle_stream``
      - factor tables of four-step column batches, one batch ahead
    * - ``bnt_twiddle_ram``

@@ -590,10 +590,10 @@ coverage report gives the line numbers of each run.
      - the column branch of the axis length function
      - counted as never taken, although column passes, which take it, run
        in the coverage list. The cause was not investigated.
-   * - ``bnt_twiddle.sv``
+   * - ``bnt_twiddle_schedule.sv``
      - a cancel in two build states
      - the cancels are covered by ``make test-twiddle`` only
-   * - ``bnt_twiddle.sv``
+   * - ``bnt_twiddle_schedule.sv``, ``bnt_twiddle.sv``
      - default arms of the build state and of the operand select
      - every state and operand code has its own arm
    * - ``bnt_twiddle_stream.sv``
