@@ -1200,6 +1200,27 @@ The checks below are missing or partial. Each is given with its reason.
 - The multiplier is proved at 16 bits only, as a chain of proofs joined by
   algebra that no solver checks. The 256-bit multiplier is checked in
   simulation.
+- Some register fields are read by no case at values that would show a
+  fault: ``PERF_CYCLES`` is compared only at zero, the upper halves of the
+  64-bit counters and their wrap are never reached, ``PERF_LANE_OPS`` and
+  ``PERF_SCALE_OPS`` are compared with exact counts for pointwise and plain
+  forward jobs only, the ring index fields stay below 0x21, and the
+  status word's index bits 25 to 31 need jobs of 2^18 points or more,
+  which no case with a non-canonical element runs. Reaching them takes
+  tens of thousands of jobs or long runs.
+- The abort cases accept either ABORTED or the job's own status, as the
+  specification allows, so no case requires ABORTED to be written. A
+  counter clear in the same cycle as an increment, an ``IRQ_STATUS``
+  clear in the same cycle as a set, and a queue error on channel 1 with
+  DECERR are not exercised.
+- The split of the write DMA into ``bnt_dma_wr`` and ``bnt_dma_wr_read``
+  was proved equal to the module before it with ABC at ``LOG_ONCHIP`` 4
+  and ``FIELD_W`` 16 only. The splits of ``bnt_seq_fourstep`` (into
+  ``bnt_seq_fourstep_batches``) and of ``bnt_twiddle`` (into
+  ``bnt_twiddle_schedule``), and the resets added to control registers of
+  the sequencer, the command queue, the twiddle unit and the address
+  generator, were not proved equal to the earlier RTL. They rest on the
+  tests.
 - The split of the sequencer into ``bnt_seq`` and ``bnt_seq_resident`` was
   not proved equal to the single module before it. The equivalence check
   of the two gave no answer in one mode and, in the others, a difference
