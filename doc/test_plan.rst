@@ -473,11 +473,9 @@ Results
 
 The figures below were measured by ``make coverage`` with the case list
 in ``dv/coverage/coverage.mk`` (39 cases over 13 builds, all passing), as
-part of a ``make check`` run in a clean clone. They were taken on an
-earlier revision of the RTL, which did not yet contain
-``bnt_seq_resident.sv`` and ``bnt_seq_first_error.sv``, so those files have
-no row, and their totals differ from the line and branch coverage that the
-README gives for the current RTL. Files with no points are omitted.
+part of a ``make check`` run in a clean clone on the release RTL. Files
+with no points are omitted, and a dash marks a file with lines but no
+branches.
 
 .. list-table::
    :header-rows: 1
@@ -486,14 +484,14 @@ README gives for the current RTL. Files with no points are omitted.
      - Lines
      - Branches
    * - ``agen/bnt_agen.sv``
-     - 234/234
-     - 80/80
+     - 240/240
+     - 83/83
    * - ``bnt_pkg.sv``
      - 35/35
      - 4/4
    * - ``cmdq/bnt_cmd_queue.sv``
-     - 179/181
-     - 91/93
+     - 198/200
+     - 98/100
    * - ``common/bnt_fifo.sv``
      - 11/11
      - 12/12
@@ -507,44 +505,77 @@ README gives for the current RTL. Files with no points are omitted.
      - 9/9
      - 2/2
    * - ``dma/bnt_dma_rd.sv``
-     - 217/219
-     - 70/71
+     - 230/232
+     - 74/75
    * - ``dma/bnt_dma_wr.sv``
-     - 204/204
-     - 78/78
-   * - ``lane/*``
-     - 57/57
+     - 165/165
+     - 73/73
+   * - ``dma/bnt_dma_wr_read.sv``
+     - 64/64
      - 16/16
-   * - ``mul/*``
-     - 23/23
+   * - ``lane/bnt_lane.sv``
+     - 44/44
+     - 12/12
+   * - ``lane/bnt_lane_addsub.sv``
+     - 9/9
      - 4/4
+   * - ``lane/bnt_lane_delay.sv``
+     - 4/4
+     - -
+   * - ``mul/bnt_mont_mul.sv``
+     - 6/6
+     - 2/2
+   * - ``mul/bnt_mul_adder.sv``
+     - 14/14
+     - 2/2
+   * - ``mul/bnt_mul_delay.sv``
+     - 4/4
+     - -
+   * - ``mul/bnt_mul_reduce.sv``
+     - 3/3
+     - 2/2
+   * - ``mul/bnt_mul_tree.sv``
+     - 2/2
+     - -
    * - ``seq/bnt_seq.sv``
-     - 308/308
-     - 161/161
+     - 22/22
+     - 19/19
    * - ``seq/bnt_seq_bitrev.sv``
-     - 138/139
-     - 71/72
+     - 154/155
+     - 75/76
+   * - ``seq/bnt_seq_first_error.sv``
+     - 7/7
+     - 8/8
    * - ``seq/bnt_seq_fourstep.sv``
-     - 219/222
-     - 128/131
+     - 163/166
+     - 98/101
+   * - ``seq/bnt_seq_fourstep_batches.sv``
+     - 79/79
+     - 39/39
    * - ``seq/bnt_seq_fourstep_req.sv``
-     - 100/101
-     - 42/43
+     - 110/111
+     - 44/45
+   * - ``seq/bnt_seq_resident.sv``
+     - 289/289
+     - 139/140
    * - ``spad/bnt_spad.sv``
      - 54/54
      - 8/8
    * - ``twiddle/bnt_twiddle.sv``
-     - 250/258
-     - 109/114
+     - 43/44
+     - 18/19
    * - ``twiddle/bnt_twiddle_ram.sv``
      - 49/49
      - 8/8
-   * - ``twiddle/bnt_twiddle_stream.sv``
-     - 205/208
+   * - ``twiddle/bnt_twiddle_schedule.sv``
+     - 224/227
      - 93/95
+   * - ``twiddle/bnt_twiddle_stream.sv``
+     - 217/220
+     - 95/97
    * - total
-     - 2417/2437 (99.2%)
-     - 1051/1066 (98.6%)
+     - 2574/2590 (99.4%)
+     - 1102/1116 (98.7%)
 
 Every cover point bin was hit except the known miss ``stall rready``.
 Toggle coverage was measured once, on one build (``LANES=1``,
@@ -586,6 +617,11 @@ coverage report gives the line numbers of each run.
        bit-reversal pass
      - the twiddle unit has no stream running in these states in any case
        of the coverage list, so the job goes straight to its report
+   * - ``bnt_seq_resident.sv``
+     - a second read error of a pointwise job that arrives after the
+       first was kept
+     - ``two_err_pointwise`` takes it in ``make test``, and it is not in
+       the coverage list
    * - ``bnt_seq_fourstep_req.sv``
      - the column branch of the axis length function
      - counted as never taken, although column passes, which take it, run
