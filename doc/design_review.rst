@@ -306,8 +306,10 @@ trips and N^-1 applied once.
 RTL findings
 ------------
 
-A1 was found by cases with two failing bursts, and A2 by synthesis and the
-equivalence check of the reduced top level.
+A1 was found by cases with two failing bursts, A2 by synthesis and the
+equivalence check of the reduced top level, and A3 by comparing the
+specification, the register header, the CSR block and the model field by
+field.
 
 .. list-table::
    :header-rows: 1
@@ -345,6 +347,18 @@ equivalence check of the reduced top level.
      - latent, minor
      - The source field is masked to the lanes that exist.
      - Every one-lane case (``sweep_w16_o6_l1``,
-       ``macros_resident_w64_o10_l1``) and ``make gls-synth``. The
-       equivalence of a routed reduced top level with the fix has not been
-       run, because that layout does not route clean (see the README).
+       ``macros_resident_w64_o10_l1``), ``make gls-synth``, ``make gls``
+       and ``make equiv`` on the netlist of the reduced top level's layout,
+       which does not route clean (see the README).
+   * - A3
+     - After a queue error, software writes ``CTRL`` with ENABLE and ABORT
+       both set. The specification did not say whether
+       ``STATUS.QUEUE_ERROR`` is cleared. The CSR block clears it and the
+       model kept it, so a case reading ``STATUS`` would fail on a correct
+       block.
+     - specification gap, minor
+     - The specification now says that such a write leaves ENABLE at 0 and
+       clears ``STATUS.QUEUE_ERROR``, as the CSR block does, and the model
+       follows it.
+     - ``queue_error_abort_enable``, ``ctrl_abort_with_enable_w16``, and
+       the agreement checks of ``dv/model/test_interface.py``
