@@ -360,5 +360,4 @@ field.
      - The specification now says that such a write leaves ENABLE at 0 and
        clears ``STATUS.QUEUE_ERROR``, as the CSR block does, and the model
        follows it.
-     - ``queue_error_abort_enable``, ``ctrl_abort_with_enable_w16``, and
-       the agreement checks of ``dv/model/test_interface.py``
+     - ``queue_error_abort_enable``, ``ctrl_abort_with_enable_w16``

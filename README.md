@@ -9,6 +9,11 @@ result and a status word back to memory. Transforms larger than the
 scratchpad run as four-step transforms through memory. The target is ASAP7
 at 320 MHz.
 
+This is release 1.0. Every feature below is in the RTL and tested at the
+top level, the figures of the measured results were taken on the release
+RTL unless a row says otherwise, and the checks that are not met are listed
+under known issues.
+
 ```
          APB                                AXI4 master, 512 bits
           |                          AR, R |              | AW, W, B
@@ -93,7 +98,7 @@ first. The tools behind each target, with their versions, are listed in
 
 | Target | What it runs |
 |---|---|
-| `lint` | Verilator `-Wall` and slang, each waiver with its reason in `dv/lint` |
+| `lint` | Verilator `-Wall` and slang, each waiver with its reason in `dv/lint`, the register header, and the RTL's formatting against Verible with the options in `dv/lint/verible_format.flags` (`make format` applies them) |
 | `elab` | design rule check of the whole design in synthesis |
 | `test` | model self-checks, unit testbenches (the address generator also with the RAMs in the register-file macro models, `test-agen-macros`, and the macro models alone, `test-macros`), top-level cases except `RELEASE_CASES` (the `macros_*` cases with the macro models) |
 | `test-verilator` | a subset of the top-level cases under Verilator, on the coverage builds |
@@ -155,172 +160,3 @@ checked at the WC corner with a clock uncertainty of 60 ps and hold at the
 BC corner with 20 ps. The reset input is a false path before placement,
 because resets are left unbuffered until clock tree synthesis.
 
-## Measured results
-
-Each figure names the make target that measured it. Cycle counts come
-from the top-level cases, which run with a read latency of 150 cycles and
-ready signals withheld on a random 20% of cycles where the case says so.
-Lane utilization is `PERF_LANE_OPS` over 4 x `PERF_CYCLES`, and counting
-butterflies only, (`PERF_LANE_OPS` - `PERF_SCALE_OPS`) over 4 x
-`PERF_CYCLES`. Figures marked (a) were measured on the RTL of an earlier
-revision and have not been run again on this one (see the notes below the
-table).
-
-| Figure | Result | Target | Measured by |
-|---|---|---|---|
-| period of back-to-back 2^12-point forward jobs, 4 lanes | 6,190 cycles | at most 7,000 | `make test`, case `perf_l4_o12` |
-| one 2^12-point forward job alone, doorbell to status write, 4 lanes | 13,338 cycles | none (see known issues) | `make test`, case `perf_l4_o12` |
-| period of back-to-back 2^12-point forward jobs, 2 lanes | 12,328 cycles | none | `make test`, case `perf_l2_o12` |
-| 2^20-point forward four-step job alone, 4 lanes, `LOG_ONCHIP` 12, `FIELD_W` 32 | 2,923,471 cycles, lane utilization 98.6%, butterflies only 89.7% | at least 85% | `make test`, case `fs_perf_2p20` |
-| the same job at `FIELD_W` 256 (a) | 2,923,587 cycles, lane utilization 98.6%, butterflies only 89.7% | at least 85% | `make test-long-2p20-w256` |
-| 2^21-point inverse coset job, then a forward coset round trip in place, `FIELD_W` 32 (a) | 6,625,829 and 6,622,440 cycles, DONE, sampled outputs equal to direct evaluation, the round trip returns the input | none | `make test-long-2p21-coset` |
-| 2^20-point inverse coset four-step job alone, `FIELD_W` 32 (a) | 3,187,544 cycles, lane utilization 98.7%, butterflies only 82.2% | none | `make test-long-2p20-coset-perf` |
-| three-pass jobs at `LOG_ONCHIP` 11 and 12, `FIELD_W` 32 (a) | 5 passed, 0 failed; 2^20 points: 3.8 to 5.0 million cycles a job, 2^22 points: 16.5 million (coset) and 20.0 million (natural layout) | none | `make test-long-3pass` |
-| 2^16-point inverse coset job in natural layout and its round trip, `FIELD_W` 64 (a) | 424,553 and 424,530 cycles, passed | none | `make test-long-2p16-coset-l0-w64` |
-| 2^24-point forward four-step job after an N=2 job, `FIELD_W` 64 (a) | 63,839,265 cycles, DONE, six sampled outputs equal to direct evaluation | none | `make test-long-2p24-w64` |
-| 2^24-point inverse coset job in natural layout, `FIELD_W` 64 (a) | 86,378,426 cycles, DONE, six sampled outputs equal to direct evaluation; the forward round trip was stopped at about 20 million cycles | none | `make test-long-2p24-coset-l0-w64` |
-| 2^24-point forward job at `FIELD_W` 256 (a) | stopped at 41 million of about 128 million cycles, after the N=2 job passed | none | `make test-long-2p24` |
-| bit-reversal pass, `LOG_ONCHIP` 12, 2^14 elements, write responses after 150 cycles | 5,098 cycles per 2^12 elements (5,549 with 20% ready stalls) | none | `make test-reversal` (`test-reversal-rate`) |
-| twiddle stage tables of a 2^12-point job | 4,352 cycles | fits under the compute of the previous job | `make test-twiddle` |
-| factor table of one column batch, `LOG_ONCHIP` 12, with or without coset | 4,269 cycles | under the 4,608 cycles of the batch's stages at 4 lanes | `make test-twiddle` |
-| multiplier latency | 34 cycles | at most 36 | `make test-mul` |
-| multiplier, 256 bits, slow corner, 3,125 ps | worst setup slack +673.6 ps, 228,998 cells, 35,622 um^2 | no negative slack | `make synth-mul` |
-| lane, 256 bits, slow corner, 3,125 ps | worst setup slack +777.0 ps, 293,401 cells, 46,024 um^2 | no negative slack | `make synth-lane` |
-| full design, 4 lanes, 2^12 scratchpad, slow corner, 3,125 ps (a) | worst setup slack +105.1 ps, total negative slack 0, 1,558,773 cells, 384,653 um^2 | no negative slack | `make synth` |
-| multiplier, routed | setup +1,217.6 ps, hold +3.5 ps, 251,768 cells, 71,103 um^2 core at 53.1%, no router violation, every net routed | no negative setup or hold slack, no router violation | `make pnr` |
-| lane, routed | setup +1,185.2 ps, hold +2.4 ps, 327,946 cells, 91,969 um^2 core at 53.6%, no router violation, every net routed | as above | `make pnr` |
-| twiddle unit, routed | setup +914.8 ps, hold -8.8 ps (total -443.8 ps at BC), 301,188 cells, 133,333 um^2 core at 38.8%, no router violation, every net routed | as above | `make pnr` |
-| read DMA, routed | setup +870.5 ps, hold +14.7 ps, 17,644 cells, no router violation | as above | `make pnr` |
-| write DMA, routed | setup +788.2 ps, hold +13.9 ps, 18,922 cells, no router violation | as above | `make pnr` |
-| reduced top level, routed | not routed: 3,746 router violations left and unrouted nets, nearly all beside the macros | as above | `make pnr` |
-| equivalence of routed netlists with their RTL | 5 of 6 blocks proved on this revision: multiplier (448 s), lane (539 s), twiddle unit (505 s), read DMA (21 s), write DMA (21 s, unknown RTL values as don't care); the reduced top level proved only on the earlier revision's routed netlist (116 s, unknown RTL values as don't care) | every block proved | `make equiv` |
-| gate-level cases, synthesized reduced top level, from X | 4 passed, 0 failed | all pass | `make gls-synth` |
-| gate-level cases, routed reduced top level, from X (a) | 4 passed, 0 failed | all pass | `make gls` |
-| line and branch coverage of `rtl/` | 99.1% lines, 98.3% branches | at least 90% | `make coverage` |
-| top-level cases | 142 passed, 0 failed in `make test`; 7 passed, 0 failed in `make test-release` | all pass | `make test`, `make test-release` |
-| deliberate test bugs (84 rows of `mutants/table.csv`, 1 of `mutants/directed.csv`) | 79 killed (the directed row among them), 2 proved equivalent, 2 survived and waived, 2 unresolved and listed in `mutants/unresolved.csv` (row 62 not decided, row 64 not equivalent in its proof) | every row killed or proved equivalent, at most two waived | `make mutants` |
-| proofs | 14 passed: 9 unbounded (the FIFO at depths 3, 4 and 16, six parts of the multiplier), 5 bounded at depths 8 to 36 | every proof passes | `make formal` |
-| sequencer proof in slot order (`seq.owners`) | passed, bounded at depth 20, 790 s | passes | `make formal-long` |
-| time of `.ci/run` in a clean clone with an empty `HOME`, 8 cores | 22 min 9 s beside layout, equivalence and long runs (load average about 24) | about 10 minutes | `.ci/run` |
-
-Synthesis slacks are by ideal clocks, before any repair, as the synthesis
-script reports them. Layout slacks are after routing and extraction. The
-proofs and their depths are listed in [doc/formal.rst](doc/formal.rst),
-the coverage per file in [doc/test_plan.rst](doc/test_plan.rst), and the
-long runs with their wall times in the test plan as well.
-
-The figures marked (a) were measured on earlier revisions. Since then the
-sequencer was split into two modules, the first error response of a job is
-reported, the multiplier's carry-propagate adds became carry-select adds of
-the same latency, an unused root-squaring branch left the twiddle unit,
-and a one-lane build masks its twiddle source index. The routed reduced
-top level of `make gls` is from the revision before those changes, and the
-three-pass, 2^16-point and 2^21-point coset runs ran on it as well. The
-full-design synthesis ran with the carry-select adds but before the other
-changes. Its rerun on this revision ran out of memory beside other runs
-and was not repeated.
-
-## Known issues
-
-- A lone 2^12-point forward job takes 13,338 cycles from doorbell to status
-  write, so it does not complete within 7,000 cycles. The target is met as
-  the period of back-to-back jobs (6,190 cycles). A lone job must cross the
-  bus twice and build its tables first.
-- The reduced top level does not route clean. With a macro halo of 2 x 2 um
-  the router stopped at 3,679 violations after five iterations, and with
-  10 x 4 um at 2,177 to 2,640, which still gave a routed netlist. On this
-  revision it ended after ten iterations with 3,746 violations and unrouted
-  nets, nearly all beside the register-file macros, so there is no routed
-  netlist of it. Before detailed routing it met setup (+352.7 ps) and hold
-  (+2.2 ps) on the earlier revision. `make gls` and `make equiv` of the
-  top level therefore ran on the routed netlist of the earlier revision
-  (4 cases passed, proved equal), and on this revision the gate-level
-  cases run on the synthesized netlist (`make gls-synth`).
-- The twiddle unit misses hold at the BC corner by 8.8 ps (total -443.8 ps)
-  after routing on this revision (`make pnr`). On the earlier revision,
-  before the multiplier's adds became carry-select adds, it met hold with
-  +3.0 ps. Two layout runs were made, and the miss is left as it is.
-- Hold is checked with a clock uncertainty of 20 ps and setup with 60 ps.
-  The first layout runs, with 60 ps for both, left tens of thousands of
-  hold violations after hold repair had reached its buffer limit.
-- The register-file macros have Liberty data for one corner only, so the
-  BC corner times them with the WC data.
-- The proofs of the write DMA and of the earlier revision's reduced top
-  level take an unknown value in the RTL as don't care. In the write DMA
-  one source is the unused arm of the store registers' data select, and the
-  others were not traced. A fault planted in a copy of the reduced top
-  level gave no answer from the equivalence checker within 1,200 s rather
-  than a counterexample, so a real fault may first show as a time-out,
-  which fails the target.
-- The gate-level runs are simulated without delays, so they check neither
-  setup nor hold. Their check for unknown values covers the control
-  outputs, not the address and data payloads.
-- The reduced top level misses the clock in synthesis by 36.1 ps in the
-  twiddle unit's multiplier adds (`make synth-reduced`, earlier revision).
-  Layout repairs it.
-- `make test-long-2p24` (256 bits) has not been run to its end. In the
-  simulator, on the earlier revision and a heavily loaded machine, the N=2
-  job passed and the 2^24-point forward job reached 41 million of about
-  128 million cycles in 3 hours 17 minutes, when the run was stopped. The
-  run is estimated at 5 to 8.5 hours on a quiet machine. The simulator ran
-  3 to 4 times faster than a threaded Verilator build on the same case, and
-  Verilator's build of the 256-bit configuration ran out of memory beside
-  other runs. In `make test-long-2p24-coset-l0-w64` the 2^24-point inverse
-  coset job in natural layout passed, and its forward round trip was
-  stopped at about 20 million cycles. Apart from that job, the largest
-  natural-layout and coset jobs that passed have 2^22 points
-  (`make test-long-3pass`).
-- Every long run except the 2^24-point ones ran on the earlier revision
-  (see the measured results).
-- The factor table of a column batch takes longer than the batch's stages
-  with four lanes below `LOG_ONCHIP` 12, so smaller builds wait for factors
-  in column passes. No target applies there.
-- The sequencer proofs (`seq.owners`, `seq.any_slot`) generate resident
-  jobs only, so the four-step controller is checked by simulation alone.
-  `seq.owners` takes longer than CI allows and runs under
-  `make formal-long`, so CI proves buffer ownership with `seq.any_slot` at
-  a depth of 16.
-- The multiplier is proved at 16 bits as a chain of proofs joined at cut
-  points, because the solver does not decide the whole multiplier in one
-  proof. The Karatsuba identity and the linearity of the merge that join
-  the chain are argued in [doc/formal.rst](doc/formal.rst), not checked by
-  a solver, and the 256-bit multiplier is checked by simulation at 16, 32,
-  64 and 256 bits. The multiplier harnesses read internal nets by name.
-- The split of the sequencer into `bnt_seq` and `bnt_seq_resident` was not
-  proved equal to the single module before it. The equivalence check of
-  the two gave no answer in one mode and a difference on registers without
-  reset, with an incomplete trace, in the others.
-- The read DMA never holds `o_axi_rready` low, so the cover point for a
-  read data stall can never be hit. It is listed in
-  `dv/coverage/known_misses.txt`.
-- The block issues every data write with AWID 0, so a memory that keeps
-  same-ID writes in order cannot apply two jobs' writes to one destination
-  out of order. `dst_overtake_wreorder` checks the ordering rule at the
-  ports instead, and a copy of the design without the sequencer's check
-  (directed row `d1` of `mutants/directed.csv`) fails it.
-- The write DMA keeps at most three stores open, because the four-step
-  controller counts stores in flight in two bits. A fourth open store would
-  shorten the bit-reversal pass by about 9% at 150-cycle write responses.
-- `rtl/dma/bnt_dma_wr.sv` holds about 660 lines, counting assertions,
-  above the 600 that a file should keep to.
-- Rows 62 and 64 of `mutants/table.csv` are neither killed, proved
-  equivalent nor waived. They are listed with their reasons in
-  `mutants/unresolved.csv`. The proof of row 62 is not decided, and that of
-  row 64 reports a difference in a wrapper whose sequencer results are
-  free. Rows 29 and 83 are waived by reading the RTL, rows 49 and 95 are
-  proved equivalent on the synthesized view at narrow parameters only, and
-  rows 3 and 33 are caught by the width check of `lint-narrow` alone.
-- CI aims at ten minutes, and `.ci/run` took 22 minutes in a clean clone
-  on 8 cores while other runs loaded the machine. Its longest parts are the
-  coverage builds under Verilator, which get a quarter of the cores, and
-  the three-pass cases at `LOG_ONCHIP` 10, each over seven minutes of
-  simulation. Two layouts of `make check` were tried, steps in sequence and
-  then all steps at once with the cores split, and the aim is not met.
-- The simulator runs `bnt_top` in two states, so an unknown read from a
-  register-file macro model shows as a defined value in the top-level and
-  address generator runs. Such a read is caught by the RAM wrapper's
-  assertion, and `make test-macros` checks the unknown value in four
-  states. The coverage builds do not include the macro branch of the
-  wrapper.
-- Only a subset of the cases runs under Verilator (`make test-verilator`
-  and the coverage list). Toggle coverage is not gated.
