@@ -1109,13 +1109,11 @@ budget counts as a failure.
 
 The references of the reduced top level and of the write DMA hold x
 constants, so their proofs let the netlist take any value where the RTL
-gives x. The proof of the reduced top level ran on the routed netlist of an
-earlier revision, in whose RTL the address generator selected a lane's
-twiddle with an index that could pass the end of its one-entry array when
-``LANES`` is 1. The current RTL masks that index (Design review, finding
-A2). In the write DMA the reference holds x as the unused arm of the store
-registers' data select, and whether that is the only source was not
-traced.
+gives x. The reduced top level does not route clean, and its proof and
+gate-level cases run on the netlist of that layout, which holds every cell
+and connection although its wires have spacing faults. In the write DMA
+the reference holds x as the unused arm of the store registers' data
+select, and whether that is the only source was not traced.
 
 ``make gls`` runs the cases of ``dv/tests/cases/gls`` on the routed
 netlist of the reduced top level, and ``make gls-synth`` on its synthesized
@@ -1264,9 +1262,7 @@ The checks below are missing or partial. Each is given with its reason.
 - The gate-level runs are simulated without delays, so they check neither
   setup nor hold, and their check for unknown values covers the control
   outputs, not the address and data payloads. The routed netlist of the
-  reduced top level is from an earlier revision, because the current one
-  does not route clean. On the current RTL the cases run on the
-  synthesized netlist (``make gls-synth``).
+  reduced top level comes from a layout that does not route clean.
 - The simulator runs ``bnt_top`` in two states, so an unknown read from a
   register-file macro model shows as a defined value in the top-level and
   address generator runs. The RAM wrapper's assertion catches such a read,
