@@ -59,7 +59,7 @@ under known issues.
   another computes and a third is stored. Jobs complete in ring order, and
   jobs that read or write an earlier job's destination wait for its writes.
   A four-step job runs alone.
-- Every input is checked: an element not below the modulus is reported
+- Every input is checked. An element not below the modulus is reported
   with its index and never reduced, and a root whose half power is not -1
   is rejected before anything is written.
 - Montgomery multiplier with three Karatsuba levels, CSD constant products
@@ -160,3 +160,148 @@ checked at the WC corner with a clock uncertainty of 60 ps and hold at the
 BC corner with 20 ps. The reset input is a false path before placement,
 because resets are left unbuffered until clock tree synthesis.
 
+## Measured results
+
+Each figure names the make target that measured it. Cycle counts come
+from the top-level cases, which run with a read latency of 150 cycles and
+ready signals withheld on a random 20% of cycles where the case says so.
+Lane utilization is `PERF_LANE_OPS` over 4 x `PERF_CYCLES`, and counting
+butterflies only, (`PERF_LANE_OPS` - `PERF_SCALE_OPS`) over 4 x
+`PERF_CYCLES`. Rows marked (p) were measured on the RTL before release
+1.0 and not run again on it, because they take hours. The release RTL
+differs from that RTL by the first error reporting, the carry-select adds
+of the multiplier, the resets of control registers, the splits of four
+modules and the twiddle index mask of one-lane builds.
+
+| Figure | Result | Target | Measured by |
+|---|---|---|---|
+| period of back-to-back 2^12-point forward jobs, 4 lanes | 6,190 cycles | at most 7,000 | `make test`, case `perf_l4_o12` |
+| one 2^12-point forward job alone, doorbell to status write, 4 lanes | 13,338 cycles | none (see known issues) | `make test`, case `perf_l4_o12` |
+| period of back-to-back 2^12-point forward jobs, 2 lanes | 12,328 cycles | none | `make test`, case `perf_l2_o12` |
+| 2^20-point forward four-step job alone, 4 lanes, `LOG_ONCHIP` 12, `FIELD_W` 32 | 2,923,471 cycles, lane utilization 98.6%, butterflies only 89.7% | at least 85% | `make test`, case `fs_perf_2p20` |
+| the same job at `FIELD_W` 256 | 2,923,586 cycles, lane utilization 98.6%, butterflies only 89.7% | at least 85% | `make test-long-2p20-w256` |
+| 2^20-point inverse coset four-step job alone, `FIELD_W` 32 | 3,187,544 cycles, lane utilization 98.7%, butterflies only 82.2% | none | `make test-long-2p20-coset-perf` |
+| three-pass jobs at `LOG_ONCHIP` 11 and 12, `FIELD_W` 32 | 5 passed, 0 failed; 2^20 points: 3.8 to 5.0 million cycles a job, 2^22 points: 16.5 million (coset) and 20.0 million (natural layout) | none | `make test-long-3pass` |
+| 2^16-point inverse coset job in natural layout and its round trip, `FIELD_W` 64 | 424,553 and 424,530 cycles, passed | none | `make test-long-2p16-coset-l0-w64` |
+| 2^21-point inverse coset job, then a forward coset round trip in place, `FIELD_W` 32 | 6,625,829 and 6,622,440 cycles, DONE, sampled outputs equal to direct evaluation, the round trip returns the input | none | `make test-long-2p21-coset` |
+| 2^24-point forward four-step job after an N=2 job, `FIELD_W` 64 (p) | 63,839,265 cycles, DONE, six sampled outputs equal to direct evaluation | none | `make test-long-2p24-w64` |
+| 2^24-point inverse coset job in natural layout, `FIELD_W` 64 (p) | 86,378,426 cycles, DONE, six sampled outputs equal to direct evaluation; the forward round trip was stopped at about 20 million cycles | none | `make test-long-2p24-coset-l0-w64` |
+| 2^24-point forward job at `FIELD_W` 256 (p) | stopped at 41 million of about 128 million cycles, after the N=2 job passed | none | `make test-long-2p24` |
+| bit-reversal pass, `LOG_ONCHIP` 12, 2^14 elements, write responses after 150 cycles | 5,032 cycles per 2^12 elements (5,517 with 20% ready stalls) | none | `make test-reversal` (`test-reversal-rate`) |
+| twiddle stage tables of a 2^12-point job | 4,352 cycles | fits under the compute of the previous job | `make test-twiddle` |
+| factor table of one column batch, `LOG_ONCHIP` 12, with or without coset | 4,269 cycles | under the 4,608 cycles of the batch's stages at 4 lanes | `make test-twiddle` |
+| multiplier latency | 34 cycles | at most 36 | `make test-mul` |
+| multiplier, 256 bits, slow corner, 3,125 ps | worst setup slack +673.6 ps, 228,998 cells, 35,622 um^2 | no negative slack | `make synth-mul` |
+| lane, 256 bits, slow corner, 3,125 ps | worst setup slack +777.0 ps, 293,401 cells, 46,024 um^2 | no negative slack | `make synth-lane` |
+| full design, 4 lanes, 2^12 scratchpad, slow corner, 3,125 ps | worst setup slack +135.6 ps, total negative slack 0, 1,555,856 cells, 383,664 um^2 | no negative slack | `make synth` |
+| multiplier, routed | setup +1,217.6 ps, hold +3.5 ps, 251,768 cells, 71,103 um^2 core at 53.1%, no router violation, every net routed | no negative setup or hold slack, no router violation | `make pnr` |
+| lane, routed | setup +1,185.2 ps, hold +2.4 ps, 327,946 cells, 91,969 um^2 core at 53.6%, no router violation, every net routed | as above | `make pnr` |
+| twiddle unit, routed | setup +951.3 ps, hold -3.9 ps (total -19.2 ps at BC), 296,715 cells, 133,353 um^2 core at 38.4%, no router violation, every net routed | as above | `make pnr` |
+| read DMA, routed | setup +870.5 ps, hold +14.7 ps, 17,644 cells, no router violation, every net routed | as above | `make pnr` |
+| write DMA, routed | setup +857.8 ps, hold +10.7 ps, 18,751 cells, no router violation, every net routed | as above | `make pnr` |
+| reduced top level, routed | not closed: 5,101 router violations left after six rounds, nearly all on M4 and M5 beside the macros, so the flow keeps no parasitics and writes no timing report | as above | `make pnr` |
+| equivalence of routed netlists with their RTL | 6 of 6 blocks proved: multiplier (133 s), lane (158 s), twiddle unit (139 s), read DMA (6 s), write DMA (6 s), reduced top level (158 s, unknown RTL values as don't care, on the netlist of the layout that did not close) | every block proved | `make equiv` |
+| gate-level cases, routed reduced top level, from X | 4 passed, 0 failed, on the netlist of the layout that did not close | all pass | `make gls` |
+| gate-level cases, synthesized reduced top level, from X | 4 passed, 0 failed | all pass | `make gls-synth` |
+| line and branch coverage of `rtl/` | 99.4% lines (2,574 of 2,590), 98.7% branches (1,102 of 1,116) | at least 90% | `make coverage` |
+| top-level cases | 147 passed, 0 failed in `make test`; 7 passed, 0 failed in `make test-release` | all pass | `make test`, `make test-release` |
+| deliberate test bugs (84 rows of `mutants/table.csv`, 1 of `mutants/directed.csv`) | 79 killed (the directed row among them), 2 proved equivalent, 2 survived and waived, 2 unresolved and listed in `mutants/unresolved.csv` (row 62 not decided, row 64 not equivalent in its proof) | every row killed or proved equivalent, at most two waived | `make mutants` |
+| proofs | 14 passed: 9 unbounded (the FIFO at depths 3, 4 and 16, six parts of the multiplier), 5 bounded at depths 8 to 36 | every proof passes | `make formal` |
+| sequencer proof in slot order (`seq.owners`) | passed, bounded at depth 20, 814 s | passes | `make formal-long` |
+| time of `.ci/run` in a clean clone with an empty `HOME`, 8 cores | 18 min 26 s, with one long run in the simulator beside it | about 10 minutes | `.ci/run` |
+
+Synthesis slacks are by ideal clocks, before any repair, as the synthesis
+script reports them. Layout slacks are after routing and extraction. The
+proofs and their depths are listed in [doc/formal.rst](doc/formal.rst),
+the coverage per file in [doc/test_plan.rst](doc/test_plan.rst), and the
+long runs with their wall times in the test plan as well.
+
+## Known issues
+
+- A lone 2^12-point forward job takes 13,338 cycles from doorbell to status
+  write, so it does not complete within 7,000 cycles. The target is met as
+  the period of back-to-back jobs (6,190 cycles). A lone job must cross the
+  bus twice and build its tables first.
+- The reduced top level does not route clean. The router leaves 5,101
+  violations after six rounds, nearly all spacing and short faults on M4
+  and M5 beside the register-file macros, so the flow writes no timing
+  report for it. Earlier layouts with other macro halos left between 2,177
+  and 3,746 violations. `make equiv` and `make gls` run on the
+  netlist of that layout, which is complete even though its wires are not.
+- The twiddle unit misses hold at the BC corner by 3.9 ps (total -19.2 ps)
+  after routing (`make pnr`). Two layouts were made and the miss is left.
+- Hold is checked with a clock uncertainty of 20 ps and setup with 60 ps.
+  With 60 ps for both, tens of thousands of hold violations were left after
+  hold repair had reached its buffer limit.
+- The register-file macros have Liberty data for one corner only, so the
+  BC corner times them with the WC data.
+- The proofs of the write DMA and of the reduced top level take an unknown
+  value in the RTL as don't care. In the write DMA one source is the unused
+  arm of the store registers' data select, and the others were not traced.
+  A fault planted in a copy of the reduced top level gave no answer from
+  the equivalence checker within 1,200 s rather than a counterexample, so a
+  real fault may first show as a time-out, which fails the target.
+- The gate-level runs are simulated without delays, so they check neither
+  setup nor hold. Their check for unknown values covers the control
+  outputs, not the address and data payloads.
+- `make test-long-2p24` (256 bits) has not been run to its end, and the
+  forward round trip of `make test-long-2p24-coset-l0-w64` was stopped at
+  about 20 million cycles. The 2^24-point runs take five hours or more each
+  in the simulator and ran on the RTL before release 1.0 (rows marked
+  (p)). Apart from the 2^24-point inverse
+  coset job, the largest natural-layout and coset jobs that passed have
+  2^22 points (`make test-long-3pass`).
+- The factor table of a column batch takes longer than the batch's stages
+  with four lanes below `LOG_ONCHIP` 12, so smaller builds wait for factors
+  in column passes. No target applies there.
+- The sequencer proofs (`seq.owners`, `seq.any_slot`) generate resident
+  jobs only, so the four-step controller is checked by simulation alone.
+  `seq.owners` takes longer than CI allows and runs under
+  `make formal-long`, so CI proves buffer ownership with `seq.any_slot` at
+  a depth of 16.
+- The multiplier is proved at 16 bits as a chain of proofs joined at cut
+  points, because the solver does not decide the whole multiplier in one
+  proof. The Karatsuba identity and the linearity of the merge that join
+  the chain are argued in [doc/formal.rst](doc/formal.rst), not checked by
+  a solver, and the 256-bit multiplier is checked by simulation at 16, 32,
+  64 and 256 bits. The multiplier harnesses read internal nets by name.
+- The splits of the sequencer, the four-step controller, the write DMA and
+  the twiddle unit into the modules of this release, and the resets added
+  to control registers, were checked by the tests. Only the write DMA's
+  split was proved equal to the module before it, and only at narrow
+  parameters.
+- The read DMA never holds `o_axi_rready` low, so the cover point for a
+  read data stall can never be hit. It is listed in
+  `dv/coverage/known_misses.txt`.
+- The block issues every data write with AWID 0, so a memory that keeps
+  same-ID writes in order cannot apply two jobs' writes to one destination
+  out of order. `dst_overtake_wreorder` checks the ordering rule at the
+  ports instead, and a copy of the design without the sequencer's check
+  (directed row `d1` of `mutants/directed.csv`) fails it.
+- The write DMA keeps at most three stores open, because the four-step
+  controller counts stores in flight in two bits. A fourth open store would
+  shorten the bit-reversal pass by about 9% at 150-cycle write responses.
+- Rows 62 and 64 of `mutants/table.csv` are neither killed, proved
+  equivalent nor waived. They are listed with their reasons in
+  `mutants/unresolved.csv`. The proof of row 62 is not decided, and that of
+  row 64 reports a difference in a wrapper whose sequencer results are
+  free. Rows 29 and 83 are waived by reading the RTL, rows 49 and 95 are
+  proved equivalent on the synthesized view at narrow parameters only, and
+  rows 3 and 33 are caught by the width check of `lint-narrow` alone.
+- CI aims at ten minutes, and `.ci/run` took 18 to 23 minutes in a clean
+  clone on 8 cores. Its longest parts are the model's self-checks, the
+  coverage builds under Verilator, which get a quarter of the cores, and
+  the three-pass cases at `LOG_ONCHIP` 10.
+- The simulator runs `bnt_top` in two states, so an unknown read from a
+  register-file macro model shows as a defined value in the top-level and
+  address generator runs. Such a read is caught by the RAM wrapper's
+  assertion, and `make test-macros` checks the unknown value in four
+  states. The coverage builds do not include the macro branch of the
+  wrapper.
+- Only a subset of the cases runs under Verilator (`make test-verilator`
+  and the coverage list). Toggle coverage is not gated.
+- Three testbench files stay above 600 lines of logic
+  (`dv/tb/tb_top.sv`, `dv/dma/bnt_dma_tb.sv`,
+  `dv/twiddle/bnt_twiddle_tb.sv`), because their drivers and checkers
+  share one scoreboard. `dv/tb/tb_top.sv` is formatted by hand, because
+  the formatter cannot parse the conditional instance header.
