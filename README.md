@@ -225,7 +225,7 @@ long runs with their wall times in the test plan as well.
 - The reduced top level does not route clean. The router leaves 5,101
   violations after six rounds, nearly all spacing and short faults on M4
   and M5 beside the register-file macros, so the flow writes no timing
-  report for it. Earlier layouts with other macro halos left between 2,177
+  report for it and `make pnr` fails. Earlier layouts with other macro halos left between 2,177
   and 3,746 violations. `make equiv` and `make gls` run on the
   netlist of that layout, which is complete even though its wires are not.
 - The twiddle unit misses hold at the BC corner by 3.9 ps (total -19.2 ps)
