@@ -956,18 +956,15 @@ given), so a run that is stopped still tells how far it got.
 Long-run results
 ~~~~~~~~~~~~~~~~
 
-The runs below used the RTL of commit ``d5d458b`` and ran in the
-simulator on a shared 8-core machine with a load average of 6 to 47, so
-their wall times are several times those of an idle machine. Wall time is
-that of the simulator alone, from start to exit, including its compile.
-The cycles of a long case run from the ``RING_HEAD`` write of a job to
-its status write. Those of the two ``fs_*`` cases run from before the first
-``RING_HEAD`` write to the end of the wait for both jobs.
-Both 2^24-point runs were held for 3 min 9 s while the 4-thread Verilator
-measurement below ran. ``make test-long-3pass LONG_JOBS=2`` ended with 5
-passed, 0 failed in 29 min 41 s (34 min 9 s of processor time), two cases
-at a time. Earlier runs of the same cases, one or two at a time at a
-higher load, gave the same cycle counts.
+The runs below ran in the simulator on the release RTL unless the row
+says otherwise, on an 8-core machine shared with layout and other runs
+(load average 1 to 25). Wall time is that of the simulator alone, from
+start to exit, including its compile. The cycles of a long case run from
+the ``RING_HEAD`` write of a job to its status write. Those of the two
+``fs_*`` cases run from before the first ``RING_HEAD`` write to the end of
+the wait for both jobs. ``make test-long-3pass LONG_JOBS=2`` ended with 5
+passed, 0 failed in 17 min 28 s, two cases at a time. The cycle counts of
+every case equal those of the runs on the RTL before release 1.0.
 
 .. list-table::
    :header-rows: 1
@@ -978,42 +975,58 @@ higher load, gave the same cycle counts.
      - Outcome
    * - ``test-long-2p16-coset-l0-w64``
      - 424,553 (inverse), 424,530 (forward)
-     - 3 min 16 s
+     - 1 min 44 s
      - passed, 25 checks
    * - ``make test``, ``fs_coset_o10_w32_l4_3p``
      - 2,038,986 (both jobs)
-     - 7 min 49 s
+     - 3 min 37 s
      - passed, 655,389 checks
    * - ``make test``, ``fs_l0_o10_w32_l4_3p``
      - 2,576,409 (both jobs)
-     - 11 min 35 s
+     - 3 min 47 s
      - passed, 655,389 checks
    * - ``test-long-3pass``, ``long_2p20_o11_w32``
      - 3,805,481 (forward), 3,808,096 (inverse)
-     - 6 min 42 s
+     - 2 min 43 s
      - passed, 25 checks
    * - ``test-long-3pass``, ``long_2p20_l0_o11_w32``
      - 4,957,674 (inverse), 4,960,977 (forward)
-     - 8 min 16 s
+     - 3 min 54 s
      - passed, 25 checks
    * - ``test-long-3pass``, ``long_2p20_coset_o11_w32``
      - 3,996,944 (inverse), 3,995,871 (forward)
-     - 6 min 16 s
+     - 4 min 0 s
      - passed, 25 checks
    * - ``test-long-3pass``, ``long_2p22_coset_o12_w32``
      - 16,507,211
-     - 11 min 23 s
+     - 8 min 26 s
      - passed, 19 checks
    * - ``test-long-3pass``, ``long_2p22_l0_o12_w32``
      - 20,046,432
-     - 10 min 26 s
+     - 7 min 19 s
      - passed, 19 checks
-   * - ``test-long-2p24``, unfinished
+   * - ``test-long-2p20-w256``
+     - 2,923,586
+     - 8 min 7 s
+     - passed, 20 checks
+   * - ``test-long-2p21-coset``
+     - 6,625,829 (inverse), 6,622,440 (forward)
+     - 5 min 2 s
+     - passed, 25 checks
+   * - ``test-long-2p20-coset-perf``
+     - 3,187,544
+     - 1 min 47 s
+     - passed, 19 checks
+   * - ``test-long-2p24-w64``
+     - 63,838,018 (forward), after 430 (N=2 job)
+     - 51 min 5 s
+     - passed, 26 checks (the N=2 job, the status and six sampled outputs)
+   * - ``test-long-2p24``, unfinished, RTL before release 1.0
      - 430 (N=2 job), then 41 million of the 2^24-point forward job when
        the run was stopped, 3 h 17 min after its start
      - not finished
      - N=2 job passed, no check failed up to that point
-   * - ``test-long-2p24-coset-l0-w64``, unfinished
+   * - ``test-long-2p24-coset-l0-w64``, unfinished, RTL before release 1.0
      - 86,378,426 (inverse), then 18 million of the forward job when the
        run was stopped, 2 h 57 min after its start
      - not finished
@@ -1161,13 +1174,10 @@ The checks below are missing or partial. Each is given with its reason.
   layout 0 has passed. ``make test-long-2p24``, estimated at 5 to 8.5
   hours in the simulator, and the forward round trip of ``make
   test-long-2p24-coset-l0-w64`` were stopped after about three hours each
-  (section Long-run results). The Verilator build at ``FIELD_W`` 256 ran
-  out of memory, so Verilator has no speed figure there.
-- The long runs used the RTL of commit ``d5d458b``. They take from
-  minutes to hours each, run outside CI, and have not been repeated on the
-  current RTL. The current RTL differs from it by the sequencer split, the
-  first error reporting, the carry-select adds of the multiplier and the
-  twiddle index mask of one-lane builds.
+  (section Long-run results). Both ran on the RTL before release 1.0 and
+  were not repeated on the release RTL. The Verilator build at
+  ``FIELD_W`` 256 ran out of memory, so Verilator has no speed figure
+  there.
 - Three-pass jobs at ``LOG_ONCHIP`` 11 and 12 run only in ``make
   test-long-3pass``, outside ``make check``, because the first three-pass
   size is 2^20 points at ``LOG_ONCHIP`` 11 and 2^22 at 12. These cases

@@ -184,7 +184,7 @@ modules and the twiddle index mask of one-lane builds.
 | three-pass jobs at `LOG_ONCHIP` 11 and 12, `FIELD_W` 32 | 5 passed, 0 failed; 2^20 points: 3.8 to 5.0 million cycles a job, 2^22 points: 16.5 million (coset) and 20.0 million (natural layout) | none | `make test-long-3pass` |
 | 2^16-point inverse coset job in natural layout and its round trip, `FIELD_W` 64 | 424,553 and 424,530 cycles, passed | none | `make test-long-2p16-coset-l0-w64` |
 | 2^21-point inverse coset job, then a forward coset round trip in place, `FIELD_W` 32 | 6,625,829 and 6,622,440 cycles, DONE, sampled outputs equal to direct evaluation, the round trip returns the input | none | `make test-long-2p21-coset` |
-| 2^24-point forward four-step job after an N=2 job, `FIELD_W` 64 (p) | 63,839,265 cycles, DONE, six sampled outputs equal to direct evaluation | none | `make test-long-2p24-w64` |
+| 2^24-point forward four-step job after an N=2 job, `FIELD_W` 64 | 63,838,018 cycles, DONE, six sampled outputs equal to direct evaluation | none | `make test-long-2p24-w64` |
 | 2^24-point inverse coset job in natural layout, `FIELD_W` 64 (p) | 86,378,426 cycles, DONE, six sampled outputs equal to direct evaluation; the forward round trip was stopped at about 20 million cycles | none | `make test-long-2p24-coset-l0-w64` |
 | 2^24-point forward job at `FIELD_W` 256 (p) | stopped at 41 million of about 128 million cycles, after the N=2 job passed | none | `make test-long-2p24` |
 | bit-reversal pass, `LOG_ONCHIP` 12, 2^14 elements, write responses after 150 cycles | 5,032 cycles per 2^12 elements (5,517 with 20% ready stalls) | none | `make test-reversal` (`test-reversal-rate`) |
