@@ -246,11 +246,11 @@ long runs with their wall times in the test plan as well.
   outputs, not the address and data payloads.
 - `make test-long-2p24` (256 bits) has not been run to its end, and the
   forward round trip of `make test-long-2p24-coset-l0-w64` was stopped at
-  about 20 million cycles. The 2^24-point runs take five hours or more each
-  in the simulator and ran on the RTL before release 1.0 (rows marked
-  (p)). Apart from the 2^24-point inverse
-  coset job, the largest natural-layout and coset jobs that passed have
-  2^22 points (`make test-long-3pass`).
+  about 20 million cycles. These two runs take five hours or more each in
+  the simulator and ran on the RTL before release 1.0 (rows marked (p)).
+  Apart from the 2^24-point inverse coset job of that run, the largest
+  natural-layout and coset jobs that passed have 2^22 points
+  (`make test-long-3pass`).
 - The factor table of a column batch takes longer than the batch's stages
   with four lanes below `LOG_ONCHIP` 12, so smaller builds wait for factors
   in column passes. No target applies there.
