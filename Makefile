@@ -52,6 +52,14 @@ ASAP7_SLOW_LIBS := \
 ASAP7_MACRO_LIBS := $(wildcard $(ASAP7_LIB)/fakeregfile_*.lib)
 ASAP7_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
+# MSM engine, each part with its own targets in dv/msm/PART/PART.mk, which add them to these lists
+MSM_LINT :=
+MSM_ELAB :=
+MSM_MODEL_TESTS :=
+MSM_UNIT_TESTS :=
+MSM_TOP_TESTS :=
+include $(sort $(wildcard dv/msm/*/*.mk))
+
 REQUIRED_TOOLS := $(SIM_TOOL) $(SYNTH_TOOL) $(VERILATOR) $(SLANG) $(VERIBLE_FORMAT) $(PYTHON) $(CC)
 
 .PHONY: all check check-tools lint lint-format format elab test test-model test-units test-mul test-top test-verilator \
@@ -78,7 +86,7 @@ check-tools:
 	done
 
 # lint
-lint: $(addprefix lint-,$(CONFIGS)) lint-header lint-format
+lint: $(addprefix lint-,$(CONFIGS)) lint-header lint-format $(MSM_LINT)
 
 # formatting of the RTL, with the formatter's options in one file
 VERIBLE_FORMAT ?= verible-verilog-format
@@ -98,18 +106,20 @@ lint-%:
 	$(LINT_VERILATOR) dv/lint/bnt_top.vlt -F rtl/bnt.f $($*_PARAMS)
 	$(LINT_SLANG) -F dv/lint/slang.f -F rtl/bnt.f $($*_PARAMS)
 
-elab: ELAB_MACROS := dv/lint/macro_ports.sv
-elab:
+elab: elab-ntt $(MSM_ELAB)
+
+elab-ntt: ELAB_MACROS := dv/lint/macro_ports.sv
+elab-ntt:
 	$(ELAB_LINT) -F rtl/bnt.f
 
 # tests
-test: test-model test-units test-top
+test: test-model test-units test-top $(MSM_MODEL_TESTS) $(MSM_TOP_TESTS)
 
 test-model:
 	$(PYTHON) -m pytest -q dv/model
 
 test-units: test-mul test-lane test-twiddle test-agen test-dma test-reversal test-macros \
-  test-agen-macros
+  test-agen-macros $(MSM_UNIT_TESTS)
 
 test-mul: $(addprefix test-mul-,$(MUL_WIDTHS))
 
