@@ -55,3 +55,14 @@ EQUIV = tools/equiv.sh
 GLS_SIM_RUN = $(SIM_TOOL) sim -nospecify +define+BNT_NETLIST $(GLS_NETLIST) $(ASAP7_CELL_MODELS) \
   -F dv/macros/macros.f -f dv/tb/tb.f --top tb_top --seed {seed} --cache {build} {params} \
   +script={script} +max_cycles={max_cycles}
+
+# MSM engine's top level, filled in per case by dv/run_top.py
+MSM_TOP_SIM_RUN = $(SIM_TOOL) sim -F rtl/msm.f -f dv/msm/tb/tb.f --top tb_msm_top \
+  --seed {seed} --two-state=random:{seed} --two-state-module bnt_msm_top --threads 1 \
+  --cache {build} {params} +script={script} +max_cycles={max_cycles}
+
+MSM_TOP_VLT_BUILD = $(VERILATOR) --binary --timing --assert -Wno-fatal -O2 \
+  --x-assign unique --x-initial unique -F rtl/msm.f -f dv/msm/tb/tb.f \
+  --top-module tb_msm_top {params} -Mdir {build} -o Vtb_msm_top
+MSM_TOP_VLT_RUN = {build}/Vtb_msm_top +verilator+seed+{seed} +verilator+rand+reset+2 \
+  +script={script} +max_cycles={max_cycles}
