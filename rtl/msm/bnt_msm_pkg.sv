@@ -153,7 +153,8 @@ package bnt_msm_pkg;
     return d;
   endfunction
 
-  // every rule of a bad descriptor
+  // every rule of a bad descriptor, which leaves the fields written by the block unread
+  // verilator lint_off UNUSEDSIGNAL
   function automatic logic msm_desc_bad(input logic [MSM_DESC_W-1:0] raw);
     logic [31:0] ctrl;
     logic [31:0] n;
@@ -164,6 +165,7 @@ package bnt_msm_pkg;
         n > (32'd1 << MSM_LOG_N_MAX) || raw[MSM_DESC_POINTS_LSB+:7] != '0 ||
         raw[MSM_DESC_SCALARS_LSB+:6] != '0 || raw[MSM_DESC_RESULT_LSB+:8] != '0;
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // status words at descriptor bytes 4 to 19, placed in the descriptor beat
   function automatic logic [AXI_DATA_W-1:0] msm_status_beat(input msm_status_t s);
