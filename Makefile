@@ -101,6 +101,7 @@ format:
 
 lint-header:
 	$(CC) -std=c11 -Wall -Wextra -pedantic -Werror -fsyntax-only -x c sw/bnt_regs.h
+	$(CC) -std=c11 -Wall -Wextra -pedantic -Werror -fsyntax-only -x c sw/bnt_msm_regs.h
 
 lint-%:
 	$(LINT_VERILATOR) dv/lint/bnt_top.vlt -F rtl/bnt.f $($*_PARAMS)
