@@ -55,3 +55,9 @@ EQUIV = tools/equiv.sh
 GLS_SIM_RUN = $(SIM_TOOL) sim -nospecify +define+BNT_NETLIST $(GLS_NETLIST) $(ASAP7_CELL_MODELS) \
   -F dv/macros/macros.f -f dv/tb/tb.f --top tb_top --seed {seed} --cache {build} {params} \
   +script={script} +max_cycles={max_cycles}
+
+# lint and design rule check of a named top, $(call LINT_VERILATOR_TOP,top) and so on
+LINT_VERILATOR_TOP = $(VERILATOR) --lint-only -Wall --top-module $(1)
+LINT_SLANG_TOP = $(SLANG) --top $(1) -Wextra -Werror
+ELAB_LINT_TOP = $(SYNTH_TOOL) lint --top $(1) --rules chip --no-latches \
+  --empty-blackboxes --ours $(ELAB_MACROS)
