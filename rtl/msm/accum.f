@@ -1,0 +1,2 @@
+bnt_msm_buckets.sv
+bnt_msm_sched.sv
