@@ -1,0 +1,3 @@
+bnt_msm_reduce_pkg.sv
+bnt_msm_reduce_chains.sv
+bnt_msm_reduce.sv
