@@ -32,7 +32,8 @@ module bnt_msm_reduce_chains
   localparam int unsigned K = WINDOWS_PER_PASS;
   localparam int unsigned S = REDUCE_SEGMENTS;
   localparam int unsigned M = msm_buckets(WINDOW_BITS);
-  localparam int unsigned L = M / S;
+  // kept positive when S > M so that the check below is the only message
+  localparam int unsigned L = S <= M ? M / S : 1;
   localparam int unsigned LOG_S = $clog2(S);
   localparam int unsigned LOG_L = $clog2(L);
   localparam int unsigned CHAINS = K * S;

@@ -25,7 +25,7 @@ test-msm-sched-%:
 # arbitration order. T1 puts T additions ahead of R additions and F gives the lowest chain
 # the first slot; the production order takes R additions first and rotates over the chains.
 REDUCE_BUILDS := c4k4s8 c4k2s2one c5k1s1 c6k3s4 c6k2s8t c6k2s8f c10k4s16f c8k4s1one c12k1s32 \
-  c10k4s16r
+  c10k4s16r c10k4s16rt
 reduce_c4k4s8_PARAMS := -GWINDOW_BITS=4 -GWINDOWS_PER_PASS=4 -GREDUCE_SEGMENTS=8 +abort
 reduce_c4k2s2one_PARAMS := -GWINDOW_BITS=4 -GWINDOWS_PER_PASS=2 -GREDUCE_SEGMENTS=2 +mode=one
 reduce_c5k1s1_PARAMS := -GWINDOW_BITS=5 -GWINDOWS_PER_PASS=1 -GREDUCE_SEGMENTS=1 +abort
@@ -41,6 +41,7 @@ reduce_c12k1s32_PARAMS := -GWINDOW_BITS=12 -GWINDOWS_PER_PASS=1 -GREDUCE_SEGMENT
 # of the combination
 reduce_c10k4s16r_PARAMS := -GWINDOW_BITS=10 -GWINDOWS_PER_PASS=4 -GREDUCE_SEGMENTS=16 \
   $(ACCUM_SCALAR_R)
+reduce_c10k4s16rt_PARAMS := $(reduce_c10k4s16r_PARAMS) -GPRIORITY_T_FIRST=1
 
 test-msm-reduce-%:
 	mkdir -p $(BUILD)/msm-reduce/$*
@@ -49,6 +50,13 @@ test-msm-reduce-%:
 	  > $(BUILD)/msm-reduce/$*/sim.log 2>&1 || (tail -20 $(BUILD)/msm-reduce/$*/sim.log; false)
 	grep -E '^perf: ' $(BUILD)/msm-reduce/$*/sim.log
 	grep -E '^reduce: [1-9][0-9]* passed, 0 failed$$' $(BUILD)/msm-reduce/$*/sim.log
+
+# more segments than buckets must stop elaboration of the reducer alone with its own message
+test-msm-reduce-segments-check:
+	mkdir -p $(BUILD)/msm-reduce/segments
+	! $(call LINT_SLANG_TOP,bnt_msm_reduce) -F dv/lint/slang.f $(ACCUM_FILES) -GWINDOW_BITS=4 \
+	  -GREDUCE_SEGMENTS=16 > $(BUILD)/msm-reduce/segments/elab.log 2>&1
+	grep -E 'REDUCE_SEGMENTS 16 exceeds the 8 buckets' $(BUILD)/msm-reduce/segments/elab.log
 
 # one build of each bench in Verilator, from unknown initial values
 ACCUM_VLT_BUILD = $(VERILATOR) --binary --timing --assert -Wno-fatal -O1 --x-assign unique \
@@ -84,7 +92,8 @@ lint-msm-accum-%:
 	$(call LINT_SLANG_TOP,$*) -F dv/lint/slang.f $(ACCUM_FILES) $(ACCUM_NARROW)
 
 MSM_UNIT_TESTS += $(addprefix test-msm-sched-,$(SCHED_BUILDS) verilator) \
-  $(addprefix test-msm-reduce-,$(REDUCE_BUILDS) verilator)
+  $(addprefix test-msm-reduce-,$(REDUCE_BUILDS) verilator segments-check)
 MSM_LINT += lint-msm-accum
 
-.PHONY: lint-msm-accum test-msm-sched-verilator test-msm-reduce-verilator
+.PHONY: lint-msm-accum test-msm-sched-verilator test-msm-reduce-verilator \
+  test-msm-reduce-segments-check
