@@ -242,16 +242,6 @@ package bnt_pkg;
     return x;
   endfunction
 
-  // -p^-1 mod 2^width, newton iteration doubles the correct bits each round
-  function automatic logic [255:0] mont_q(input logic [255:0] p, input int unsigned width);
-    logic [255:0] inv;
-    inv = 256'd1;
-    for (int i = 0; i < 9; i++) begin
-      inv = inv * (256'd2 - p * inv);
-    end
-    return (~inv + 256'd1) & field_mask(width);
-  endfunction
-
   function automatic logic [255:0] r_mod_p(input logic [255:0] p, input int unsigned width);
     return pow2_mod(width, p);
   endfunction
@@ -287,49 +277,6 @@ package bnt_pkg;
     return k;
   endfunction
 
-  // non-adjacent form digits, value = sum(pos) - sum(neg)
-  function automatic logic [256:0] csd_pos(input logic [255:0] x);
-    logic [257:0] k;
-    logic [256:0] pos;
-    k   = {2'b00, x};
-    pos = '0;
-    for (int i = 0; i < 257; i++) begin
-      if (k[0]) begin
-        if (k[1]) k = k + 258'd1;
-        else begin
-          pos[i] = 1'b1;
-          k = k - 258'd1;
-        end
-      end
-      k = k >> 1;
-    end
-    return pos;
-  endfunction
-
-  function automatic logic [256:0] csd_neg(input logic [255:0] x);
-    logic [257:0] k;
-    logic [256:0] neg;
-    k   = {2'b00, x};
-    neg = '0;
-    for (int i = 0; i < 257; i++) begin
-      if (k[0]) begin
-        if (k[1]) begin
-          neg[i] = 1'b1;
-          k = k + 258'd1;
-        end else k = k - 258'd1;
-      end
-      k = k >> 1;
-    end
-    return neg;
-  endfunction
-
-  function automatic int unsigned popcount257(input logic [256:0] x);
-    int unsigned c;
-    c = 0;
-    for (int i = 0; i < 257; i++) c += int'(x[i]);
-    return c;
-  endfunction
-
   function automatic int unsigned max_log_n(input logic [255:0] p, input int unsigned log_onchip);
     int unsigned m;
     m = MAX_LOG_N_LIMIT;
@@ -339,6 +286,10 @@ package bnt_pkg;
   endfunction
 
   // multiplier constants
+
+  // widest field of any multiplier build, the modulus parameters and constants are this wide
+  localparam int unsigned MUL_MAX_W = 384;
+  localparam int unsigned MUL_DOUBLE_W = 2 * MUL_MAX_W;
 
   localparam int unsigned MUL_TREE_LEVELS_PER_STAGE = 4;
   localparam int unsigned MUL_ADD_W = 64;
@@ -350,6 +301,64 @@ package bnt_pkg;
   localparam int unsigned MUL_TERMS = 8;
   localparam int unsigned MUL_PRODUCT_ROWS = 125;
   localparam int unsigned MUL_ROUND_MIN_K = 8;
+
+  function automatic logic [MUL_MAX_W-1:0] mul_mask(input int unsigned width);
+    return ~({MUL_MAX_W{1'b1}} << width);
+  endfunction
+
+  // -p^-1 mod 2^width, newton iteration doubles the correct bits each round
+  function automatic logic [MUL_MAX_W-1:0] mont_q(input logic [MUL_MAX_W-1:0] p,
+                                                  input int unsigned width);
+    logic [MUL_MAX_W-1:0] inv;
+    inv = 1;
+    for (int i = 0; i < 9; i++) begin
+      inv = inv * (2 - p * inv);
+    end
+    return (~inv + 1) & mul_mask(width);
+  endfunction
+
+  // non-adjacent form digits, value = sum(pos) - sum(neg)
+  function automatic logic [MUL_MAX_W:0] csd_pos(input logic [MUL_MAX_W-1:0] x);
+    logic [MUL_MAX_W+1:0] k;
+    logic [  MUL_MAX_W:0] pos;
+    k   = {2'b00, x};
+    pos = '0;
+    for (int i = 0; i <= MUL_MAX_W; i++) begin
+      if (k[0]) begin
+        if (k[1]) k = k + 1;
+        else begin
+          pos[i] = 1'b1;
+          k = k - 1;
+        end
+      end
+      k = k >> 1;
+    end
+    return pos;
+  endfunction
+
+  function automatic logic [MUL_MAX_W:0] csd_neg(input logic [MUL_MAX_W-1:0] x);
+    logic [MUL_MAX_W+1:0] k;
+    logic [  MUL_MAX_W:0] neg;
+    k   = {2'b00, x};
+    neg = '0;
+    for (int i = 0; i <= MUL_MAX_W; i++) begin
+      if (k[0]) begin
+        if (k[1]) begin
+          neg[i] = 1'b1;
+          k = k + 1;
+        end else k = k - 1;
+      end
+      k = k >> 1;
+    end
+    return neg;
+  endfunction
+
+  function automatic int unsigned csd_count(input logic [MUL_MAX_W:0] digits);
+    int unsigned c;
+    c = 0;
+    for (int i = 0; i <= MUL_MAX_W; i++) c += int'(digits[i]);
+    return c;
+  endfunction
 
   function automatic int unsigned mul_tree_rows(input int unsigned rows, input int unsigned level);
     int unsigned n;
@@ -383,11 +392,11 @@ package bnt_pkg;
   endfunction
 
   // set bits of digits below position
-  function automatic int unsigned mul_digits_below(input logic [256:0] digits,
+  function automatic int unsigned mul_digits_below(input logic [MUL_MAX_W:0] digits,
                                                    input int unsigned position);
     int unsigned n;
     n = 0;
-    for (int i = 0; i < 257; i++) begin
+    for (int i = 0; i <= MUL_MAX_W; i++) begin
       if (i < position && digits[i]) n++;
     end
     return n;
@@ -395,10 +404,10 @@ package bnt_pkg;
 
   // rounding columns kept below the field width. the dropped columns of every row sum to
   // less than rows * 2^(width-k), which must stay below 2^width for the ceiling to be exact.
-  function automatic int unsigned mul_round_k(input logic [255:0] p);
+  function automatic int unsigned mul_round_k(input logic [MUL_MAX_W-1:0] p);
     int unsigned rows;
     int unsigned k;
-    rows = popcount257(csd_pos(p)) + popcount257(csd_neg(p)) + 2;
+    rows = csd_count(csd_pos(p)) + csd_count(csd_neg(p)) + 2;
     k = MUL_ROUND_MIN_K;
     for (int i = 0; i < 16; i++) begin
       if ((1 << k) < rows) k++;
@@ -458,57 +467,65 @@ package bnt_pkg;
   endfunction
 
   // complemented leaf rows leave 2^offset - 2^(offset + 2 * leaf width) each
-  function automatic logic [511:0] mul_product_const(input int unsigned width);
-    logic [511:0] k;
+  function automatic logic [MUL_DOUBLE_W-1:0] mul_product_const(input int unsigned width);
+    logic [MUL_DOUBLE_W-1:0] k;
+    logic [MUL_DOUBLE_W-1:0] one;
     int unsigned offset;
-    k = '0;
+    k   = '0;
+    one = 1;
     for (int leaf = 0; leaf < MUL_LEAVES; leaf++) begin
       for (int term = 0; term < MUL_TERMS; term++) begin
         if (mul_term_valid(leaf, term) && mul_term_negative(leaf, term)) begin
           offset = mul_term_offset(width, leaf, term);
-          k = k + (512'd1 << offset) - (512'd1 << (offset + 2 * mul_leaf_w(width)));
+          k = k + (one << offset) - (one << (offset + 2 * mul_leaf_w(width)));
         end
       end
     end
-    return k & ~(~512'd0 << (2 * width));
+    return k & ~({MUL_DOUBLE_W{1'b1}} << (2 * width));
   endfunction
 
-  function automatic logic [255:0] mul_low_const(input logic [255:0] q, input int unsigned width);
-    logic [256:0] negative;
-    logic [255:0] k;
+  function automatic logic [MUL_MAX_W-1:0] mul_low_const(input logic [MUL_MAX_W-1:0] q,
+                                                         input int unsigned width);
+    logic [  MUL_MAX_W:0] negative;
+    logic [MUL_MAX_W-1:0] k;
+    logic [MUL_MAX_W-1:0] one;
     negative = csd_neg(q);
     k = '0;
-    for (int i = 0; i < 256; i++) begin
-      if (i < width && negative[i]) k = k + (256'd1 << i);
+    one = 1;
+    for (int i = 0; i < MUL_MAX_W; i++) begin
+      if (i < width && negative[i]) k = k + (one << i);
     end
-    return k & field_mask(width);
+    return k & mul_mask(width);
   endfunction
 
   // sign extension of the negative rows, shifted down past the dropped columns, plus the
   // rounding constant 2^k - 1
-  function automatic logic [511:0] mul_reduce_const(input logic [255:0] p,
-                                                    input int unsigned width);
-    logic [256:0] negative;
-    logic [511:0] k;
+  function automatic logic [MUL_DOUBLE_W-1:0] mul_reduce_const(input logic [MUL_MAX_W-1:0] p,
+                                                               input int unsigned width);
+    logic [MUL_MAX_W:0] negative;
+    logic [MUL_DOUBLE_W-1:0] k;
+    logic [MUL_DOUBLE_W-1:0] one;
     int unsigned round;
     negative = csd_neg(p);
     round = mul_round_k(p);
     k = '0;
-    for (int i = 0; i < 256; i++) begin
-      if (negative[i]) k = k + (512'd1 << i) - (512'd1 << (i + width));
+    one = 1;
+    for (int i = 0; i <= MUL_MAX_W; i++) begin
+      if (negative[i]) k = k + (one << i) - (one << (i + width));
     end
-    k = k & ~(~512'd0 << (2 * width));
-    k = (k >> (width - round)) + (512'd1 << round) - 512'd1;
-    return k & ~(~512'd0 << (width + round));
+    k = k & ~({MUL_DOUBLE_W{1'b1}} << (2 * width));
+    k = (k >> (width - round)) + (one << round) - one;
+    return k & ~({MUL_DOUBLE_W{1'b1}} << (width + round));
   endfunction
 
   // -p * 2^k in width + k + 1 bits
-  function automatic logic [511:0] mul_minus_p(input logic [255:0] p, input int unsigned width);
-    logic [511:0] k;
+  function automatic logic [MUL_DOUBLE_W-1:0] mul_minus_p(input logic [MUL_MAX_W-1:0] p,
+                                                          input int unsigned width);
+    logic [MUL_DOUBLE_W-1:0] k;
     int unsigned round;
     round = mul_round_k(p);
-    k = ~({256'd0, p} << round) + 512'd1;
-    return k & ~(~512'd0 << (width + round + 1));
+    k = ~({{MUL_MAX_W{1'b0}}, p} << round) + 1;
+    return k & ~({MUL_DOUBLE_W{1'b1}} << (width + round + 1));
   endfunction
 
   // the half sum of split level l is width / 2^(l+1) + l bits wide
@@ -526,8 +543,9 @@ package bnt_pkg;
     return split + leaf + merge;
   endfunction
 
-  function automatic int unsigned mul_low_latency(input int unsigned width, input logic [255:0] p);
-    logic [255:0] q;
+  function automatic int unsigned mul_low_latency(input int unsigned width,
+                                                  input logic [MUL_MAX_W-1:0] p);
+    logic [MUL_MAX_W-1:0] q;
     int unsigned rows;
     q = mont_q(p, width);
     rows = mul_digits_below(csd_pos(q), width) + mul_digits_below(csd_neg(q), width) + 1;
@@ -535,9 +553,9 @@ package bnt_pkg;
   endfunction
 
   function automatic int unsigned mul_reduce_latency(input int unsigned width,
-                                                     input logic [255:0] p);
+                                                     input logic [MUL_MAX_W-1:0] p);
     int unsigned rows;
-    rows = popcount257(csd_pos(p)) + popcount257(csd_neg(p)) + 2;
+    rows = csd_count(csd_pos(p)) + csd_count(csd_neg(p)) + 2;
     return mul_tree_stages(rows) + mul_add_stages(width + mul_round_k(p) + 1) + 1;
   endfunction
 

@@ -12,3 +12,6 @@ lint_off -rule UNUSEDPARAM -file "*rtl/seq/bnt_seq.sv" -match "*'LOG_ONCHIP'*"
 
 // a delay of zero stages is a wire and leaves its clock unused
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mul/bnt_mul_delay.sv" -match "*'i_clk'*"
+
+// the engine's units pass their 256-bit modulus to the multiplier, which zero-extends it
+lint_off -rule WIDTHEXPAND -file "*rtl/mul/bnt_mont_mul.sv" -match "*'MODULUS'*"

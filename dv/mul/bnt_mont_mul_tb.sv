@@ -2,7 +2,8 @@ module bnt_mont_mul_tb;
   import bnt_pkg::*;
 
   parameter int unsigned FIELD_W = 256;
-  parameter logic [255:0] MODULUS = BLS_P;
+  parameter logic [MUL_MAX_W-1:0] MODULUS = MUL_MAX_W'(BLS_P);
+  parameter int unsigned LATENCY = MUL_LATENCY;
 
   localparam int unsigned MAX_VECTORS = 16384;
   localparam int unsigned TAG_W = 32;
@@ -20,9 +21,9 @@ module bnt_mont_mul_tb;
   logic            [FIELD_W-1:0] c_out;
   logic            [  TAG_W-1:0] tag_out;
 
-  logic            [      255:0] a_mem          [MAX_VECTORS];
-  logic            [      255:0] b_mem          [MAX_VECTORS];
-  logic            [      255:0] c_mem          [MAX_VECTORS];
+  logic            [MUL_MAX_W-1:0] a_mem          [MAX_VECTORS];
+  logic            [MUL_MAX_W-1:0] b_mem          [MAX_VECTORS];
+  logic            [MUL_MAX_W-1:0] c_mem          [MAX_VECTORS];
   logic            [  GAP_W-1:0] gap_mem        [MAX_VECTORS];
   logic            [       31:0] count_mem      [          1];
 
@@ -42,7 +43,8 @@ module bnt_mont_mul_tb;
   bnt_mont_mul #(
       .FIELD_W(FIELD_W),
       .MODULUS(MODULUS),
-      .TAG_W  (TAG_W)
+      .TAG_W  (TAG_W),
+      .LATENCY(LATENCY)
   ) u_dut (
       .i_clk  (clk),
       .i_rst_n(rst_n),
@@ -86,7 +88,7 @@ module bnt_mont_mul_tb;
         end else begin
           returned[tag_out] = 1'b1;
           pending--;
-          if (cycle - issue_cycle[tag_out] != 64'(MUL_LATENCY)) begin
+          if (cycle - issue_cycle[tag_out] != 64'(LATENCY)) begin
             fail($sformatf("tag %0d took %0d cycles", tag_out, cycle - issue_cycle[tag_out]));
           end else if (c_out !== c_mem[vector_of_tag[tag_out]][FIELD_W-1:0]) begin
             fail($sformatf(
@@ -137,7 +139,7 @@ module bnt_mont_mul_tb;
 
   task automatic drain();
     do idle(); while (pending != 0);
-    repeat (MUL_LATENCY + 2) idle();
+    repeat (LATENCY + 2) idle();
   endtask
 
   initial begin
@@ -155,7 +157,7 @@ module bnt_mont_mul_tb;
     if (!$value$plusargs("VECTORS=%s", dir)) $fatal(1, "mont_mul: +VECTORS=<folder> is missing");
     $readmemh({dir, "/count.hex"}, count_mem);
     vector_count = count_mem[0];
-    if (vector_count == 0 || vector_count + 4 * MUL_LATENCY > MAX_VECTORS) begin
+    if (vector_count == 0 || vector_count + 4 * LATENCY > MAX_VECTORS) begin
       $fatal(1, "mont_mul: %0d vectors in %s", vector_count, dir);
     end
     $readmemh({dir, "/a.hex"}, a_mem, 0, vector_count - 1);
@@ -174,9 +176,9 @@ module bnt_mont_mul_tb;
     drain();
 
     // reset with a full pipe, then issue in the first cycle out of reset
-    for (int unsigned v = 0; v < 2 * MUL_LATENCY; v++) issue(v);
+    for (int unsigned v = 0; v < 2 * LATENCY; v++) issue(v);
     reset(RESET_CYCLES);
-    for (int unsigned v = 0; v < MUL_LATENCY; v++) issue(vector_count - 1 - v);
+    for (int unsigned v = 0; v < LATENCY; v++) issue(vector_count - 1 - v);
     drain();
 
     for (int unsigned t = 0; t < next_tag; t++) begin

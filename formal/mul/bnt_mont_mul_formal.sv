@@ -40,7 +40,7 @@ module bnt_mont_mul_formal
 
   bnt_mont_mul #(
       .FIELD_W(FIELD_W),
-      .MODULUS(256'(P)),
+      .MODULUS(MUL_MAX_W'(P)),
       .TAG_W  (1)
   ) u_dut (
       .i_clk  (i_clk),

@@ -21,7 +21,7 @@ module bnt_mul_low_formal
 
   bnt_mul_low #(
       .FIELD_W(FIELD_W),
-      .MODULUS(256'(P))
+      .MODULUS(MUL_MAX_W'(P))
   ) u_dut (
       .i_clk       (i_clk),
       .i_product_lo(i_product_lo),

@@ -10,9 +10,9 @@ module bnt_mul_reduce_formal
   localparam int unsigned WIDE_W = DOUBLE_W + 1;
   localparam logic [FIELD_W-1:0] P = 16'h3001;
   localparam logic [FIELD_W-1:0] Q = 16'h2fff;
-  localparam int unsigned LOW_LATENCY = mul_low_latency(FIELD_W, 256'(P));
-  localparam int unsigned REDUCE_LATENCY = mul_reduce_latency(FIELD_W, 256'(P));
-  localparam int unsigned ROUND = mul_round_k(256'(P));
+  localparam int unsigned LOW_LATENCY = mul_low_latency(FIELD_W, MUL_MAX_W'(P));
+  localparam int unsigned REDUCE_LATENCY = mul_reduce_latency(FIELD_W, MUL_MAX_W'(P));
+  localparam int unsigned ROUND = mul_round_k(MUL_MAX_W'(P));
   localparam int unsigned LATENCY = LOW_LATENCY + REDUCE_LATENCY;
 
   logic [FIELD_W-1:0] m;
@@ -28,7 +28,7 @@ module bnt_mul_reduce_formal
   // the same low product, alignment and reduction as the multiplier
   bnt_mul_low #(
       .FIELD_W(FIELD_W),
-      .MODULUS(256'(P))
+      .MODULUS(MUL_MAX_W'(P))
   ) u_low (
       .i_clk       (i_clk),
       .i_product_lo(i_product[FIELD_W-1:0]),
@@ -46,7 +46,7 @@ module bnt_mul_reduce_formal
 
   bnt_mul_reduce #(
       .FIELD_W(FIELD_W),
-      .MODULUS(256'(P))
+      .MODULUS(MUL_MAX_W'(P))
   ) u_reduce (
       .i_clk        (i_clk),
       .i_product_top(product_aligned),

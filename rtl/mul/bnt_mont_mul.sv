@@ -2,8 +2,9 @@ module bnt_mont_mul
   import bnt_pkg::*;
 #(
     parameter int unsigned FIELD_W = 256,
-    parameter logic [255:0] MODULUS = BLS_P,
-    parameter int unsigned TAG_W = 1
+    parameter logic [MUL_MAX_W-1:0] MODULUS = MUL_MAX_W'(BLS_P),
+    parameter int unsigned TAG_W = 1,
+    parameter int unsigned LATENCY = MUL_LATENCY
 ) (
     input  logic               i_clk,
     input  logic               i_rst_n,
@@ -23,18 +24,18 @@ module bnt_mont_mul
   localparam int unsigned INPUT_LATENCY = 1;
   localparam int unsigned CORE_LATENCY = INPUT_LATENCY + PRODUCT_LATENCY + LOW_LATENCY +
       REDUCE_LATENCY;
-  localparam int unsigned PAD_LATENCY = MUL_LATENCY - CORE_LATENCY;
+  localparam int unsigned PAD_LATENCY = LATENCY - CORE_LATENCY;
   localparam int unsigned ROUND = mul_round_k(MODULUS);
 
-  if (CORE_LATENCY > MUL_LATENCY) begin : g_latency_check
-    $error("bnt_mont_mul needs %0d cycles, MUL_LATENCY is %0d", CORE_LATENCY, MUL_LATENCY);
+  if (CORE_LATENCY > LATENCY) begin : g_latency_check
+    $error("bnt_mont_mul needs %0d cycles, LATENCY is %0d", CORE_LATENCY, LATENCY);
   end
-  if (FIELD_W % 8 != 0 || FIELD_W < 16 || FIELD_W > 256) begin : g_width_check
-    $error("FIELD_W %0d is not a multiple of 8 from 16 to 256", FIELD_W);
+  if (FIELD_W % 8 != 0 || FIELD_W < 16 || FIELD_W > MUL_MAX_W) begin : g_width_check
+    $error("FIELD_W %0d is not a multiple of 8 from 16 to %0d", FIELD_W, MUL_MAX_W);
   end
 
-  logic [MUL_LATENCY-1:0] valid_nxt;
-  logic [MUL_LATENCY-1:0] valid_r;
+  logic [LATENCY-1:0] valid_nxt;
+  logic [LATENCY-1:0] valid_r;
   logic [FIELD_W-1:0] a_r;
   logic [FIELD_W-1:0] b_r;
   logic [FIELD_W-1:0] product_lo;
@@ -44,8 +45,8 @@ module bnt_mont_mul
   logic [FIELD_W-1:0] c;
 
   // valid pipe
-  if (MUL_LATENCY > 1) begin : g_valid_shift
-    assign valid_nxt = {valid_r[MUL_LATENCY-2:0], i_valid};
+  if (LATENCY > 1) begin : g_valid_shift
+    assign valid_nxt = {valid_r[LATENCY-2:0], i_valid};
   end else begin : g_valid_single
     assign valid_nxt = i_valid;
   end
@@ -55,11 +56,11 @@ module bnt_mont_mul
     else valid_r <= valid_nxt;
   end
 
-  assign o_valid = valid_r[MUL_LATENCY-1];
+  assign o_valid = valid_r[LATENCY-1];
 
   bnt_mul_delay #(
       .WIDTH(TAG_W),
-      .DEPTH(MUL_LATENCY)
+      .DEPTH(LATENCY)
   ) u_tag_delay (
       .i_clk (i_clk),
       .i_data(i_tag),
@@ -139,12 +140,12 @@ module bnt_mont_mul
   else $error("o_c %0h is not below the modulus", o_c);
 
   a_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##MUL_LATENCY o_valid)
-  else $error("no o_valid %0d cycles after i_valid", MUL_LATENCY);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##LATENCY o_valid)
+  else $error("no o_valid %0d cycles after i_valid", LATENCY);
 
   a_no_extra :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_valid |-> ##MUL_LATENCY !o_valid)
-  else $error("o_valid without i_valid %0d cycles before", MUL_LATENCY);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_valid |-> ##LATENCY !o_valid)
+  else $error("o_valid without i_valid %0d cycles before", LATENCY);
 `endif
 
 endmodule

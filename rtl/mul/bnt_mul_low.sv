@@ -2,20 +2,20 @@ module bnt_mul_low
   import bnt_pkg::*;
 #(
     parameter int unsigned FIELD_W = 256,
-    parameter logic [255:0] MODULUS = BLS_P
+    parameter logic [MUL_MAX_W-1:0] MODULUS = MUL_MAX_W'(BLS_P)
 ) (
     input  logic               i_clk,
     input  logic [FIELD_W-1:0] i_product_lo,
     output logic [FIELD_W-1:0] o_m
 );
 
-  localparam logic [255:0] Q = mont_q(MODULUS, FIELD_W);
-  localparam logic [256:0] Q_POS = csd_pos(Q);
-  localparam logic [256:0] Q_NEG = csd_neg(Q);
+  localparam logic [MUL_MAX_W-1:0] Q = mont_q(MODULUS, FIELD_W);
+  localparam logic [MUL_MAX_W:0] Q_POS = csd_pos(Q);
+  localparam logic [MUL_MAX_W:0] Q_NEG = csd_neg(Q);
   localparam int unsigned POS_ROWS = mul_digits_below(Q_POS, FIELD_W);
   localparam int unsigned NEG_ROWS = mul_digits_below(Q_NEG, FIELD_W);
   localparam int unsigned ROWS = POS_ROWS + NEG_ROWS + 1;
-  localparam logic [255:0] ROW_CONST = mul_low_const(Q, FIELD_W);
+  localparam logic [MUL_MAX_W-1:0] ROW_CONST = mul_low_const(Q, FIELD_W);
 
   logic [ROWS-1:0][FIELD_W-1:0] rows;
   logic [FIELD_W-1:0] sum;

@@ -19,7 +19,7 @@ module bnt_mul_product
   localparam int unsigned LEAF_W = mul_leaf_w(FIELD_W);
   localparam int unsigned LEAF_PRODUCT_W = 2 * LEAF_W;
   localparam int unsigned ROWS = MUL_PRODUCT_ROWS + 1;
-  localparam logic [511:0] ROW_CONST = mul_product_const(FIELD_W);
+  localparam logic [MUL_DOUBLE_W-1:0] ROW_CONST = mul_product_const(FIELD_W);
 
   logic [2:0][SPLIT_0_W-1:0] x_0;
   logic [2:0][SPLIT_0_W-1:0] y_0;

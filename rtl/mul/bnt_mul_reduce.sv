@@ -2,7 +2,7 @@ module bnt_mul_reduce
   import bnt_pkg::*;
 #(
     parameter int unsigned FIELD_W = 256,
-    parameter logic [255:0] MODULUS = BLS_P
+    parameter logic [MUL_MAX_W-1:0] MODULUS = MUL_MAX_W'(BLS_P)
 ) (
     input  logic                                    i_clk,
     input  logic [FIELD_W+mul_round_k(MODULUS)-1:0] i_product_top,
@@ -13,13 +13,13 @@ module bnt_mul_reduce
   localparam int unsigned ROUND = mul_round_k(MODULUS);
   localparam int unsigned DROP = FIELD_W - ROUND;
   localparam int unsigned TREE_W = FIELD_W + ROUND;
-  localparam logic [256:0] P_POS = csd_pos(MODULUS);
-  localparam logic [256:0] P_NEG = csd_neg(MODULUS);
-  localparam int unsigned POS_ROWS = popcount257(P_POS);
-  localparam int unsigned NEG_ROWS = popcount257(P_NEG);
+  localparam logic [MUL_MAX_W:0] P_POS = csd_pos(MODULUS);
+  localparam logic [MUL_MAX_W:0] P_NEG = csd_neg(MODULUS);
+  localparam int unsigned POS_ROWS = csd_count(P_POS);
+  localparam int unsigned NEG_ROWS = csd_count(P_NEG);
   localparam int unsigned ROWS = POS_ROWS + NEG_ROWS + 2;
-  localparam logic [511:0] ROW_CONST = mul_reduce_const(MODULUS, FIELD_W);
-  localparam logic [511:0] MINUS_P = mul_minus_p(MODULUS, FIELD_W);
+  localparam logic [MUL_DOUBLE_W-1:0] ROW_CONST = mul_reduce_const(MODULUS, FIELD_W);
+  localparam logic [MUL_DOUBLE_W-1:0] MINUS_P = mul_minus_p(MODULUS, FIELD_W);
 
   logic [FIELD_W-1:0] m_inverse;
   logic [ROWS-1:0][TREE_W-1:0] rows;
