@@ -35,8 +35,11 @@ TOP_VLT_LONG_BUILD = $(VERILATOR) --binary --timing --assert -Wno-fatal -O3 --th
 TOP_VLT_LONG_RUN = $(TOP_VLT_RUN)
 
 # lint
-LINT_VERILATOR = $(VERILATOR) --lint-only -Wall --top-module bnt_top
-LINT_SLANG = $(SLANG) --top bnt_top -Wextra -Werror
+# lint of one unit, with its top named by the target
+LINT_VERILATOR_UNIT = $(VERILATOR) --lint-only -Wall
+LINT_SLANG_UNIT = $(SLANG) -Wextra -Werror
+LINT_VERILATOR = $(LINT_VERILATOR_UNIT) --top-module bnt_top
+LINT_SLANG = $(LINT_SLANG_UNIT) --top bnt_top
 # macro ports are declared in $(ELAB_MACROS), read as trusted black boxes
 ELAB_LINT = $(SYNTH_TOOL) lint --top bnt_top --rules chip --no-latches \
   --empty-blackboxes --ours $(ELAB_MACROS)
