@@ -60,7 +60,7 @@ GLS_SIM_RUN = $(SIM_TOOL) sim -nospecify +define+BNT_NETLIST $(GLS_NETLIST) $(AS
   +script={script} +max_cycles={max_cycles}
 
 # lint and design rule check of a named top, $(call LINT_VERILATOR_TOP,top) and so on
-LINT_VERILATOR_TOP = $(VERILATOR) --lint-only -Wall --top-module $(1)
-LINT_SLANG_TOP = $(SLANG) --top $(1) -Wextra -Werror
+LINT_VERILATOR_TOP = $(LINT_VERILATOR_UNIT) --top-module $(1)
+LINT_SLANG_TOP = $(LINT_SLANG_UNIT) --top $(1)
 ELAB_LINT_TOP = $(SYNTH_TOOL) lint --top $(1) --rules chip --no-latches \
   --empty-blackboxes --ours $(ELAB_MACROS)
