@@ -12,7 +12,7 @@ package bnt_msm_pkg;
 
   // pipeline latencies, identical at every field width
   localparam int unsigned MSM_MUL_LATENCY = 40;
-  localparam int unsigned PADD_LATENCY = 120;
+  localparam int unsigned PADD_LATENCY = 89;
   localparam int unsigned BUCKET_RD_LATENCY = 2;
 
   // parameter limits
