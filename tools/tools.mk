@@ -35,8 +35,11 @@ TOP_VLT_LONG_BUILD = $(VERILATOR) --binary --timing --assert -Wno-fatal -O3 --th
 TOP_VLT_LONG_RUN = $(TOP_VLT_RUN)
 
 # lint
-LINT_VERILATOR = $(VERILATOR) --lint-only -Wall --top-module bnt_top
-LINT_SLANG = $(SLANG) --top bnt_top -Wextra -Werror
+# lint of one unit, with its top named by the target
+LINT_VERILATOR_UNIT = $(VERILATOR) --lint-only -Wall
+LINT_SLANG_UNIT = $(SLANG) -Wextra -Werror
+LINT_VERILATOR = $(LINT_VERILATOR_UNIT) --top-module bnt_top
+LINT_SLANG = $(LINT_SLANG_UNIT) --top bnt_top
 # macro ports are declared in $(ELAB_MACROS), read as trusted black boxes
 ELAB_LINT = $(SYNTH_TOOL) lint --top bnt_top --rules chip --no-latches \
   --empty-blackboxes --ours $(ELAB_MACROS)
@@ -57,7 +60,7 @@ GLS_SIM_RUN = $(SIM_TOOL) sim -nospecify +define+BNT_NETLIST $(GLS_NETLIST) $(AS
   +script={script} +max_cycles={max_cycles}
 
 # lint and design rule check of a named top, $(call LINT_VERILATOR_TOP,top) and so on
-LINT_VERILATOR_TOP = $(VERILATOR) --lint-only -Wall --top-module $(1)
-LINT_SLANG_TOP = $(SLANG) --top $(1) -Wextra -Werror
+LINT_VERILATOR_TOP = $(LINT_VERILATOR_UNIT) --top-module $(1)
+LINT_SLANG_TOP = $(LINT_SLANG_UNIT) --top $(1)
 ELAB_LINT_TOP = $(SYNTH_TOOL) lint --top $(1) --rules chip --no-latches \
   --empty-blackboxes --ours $(ELAB_MACROS)
