@@ -213,3 +213,247 @@ result write has its B response. On a non-canonical item, an error
 response or an abort it stops the loader and the reducer, waits until the
 DMA, loader, recoder, scheduler and reducer are idle and the adder has
 drained, and reports the outcome.
+
+Bucket RAM and scheduler design
+-------------------------------
+
+Bucket storage
+~~~~~~~~~~~~~~
+
+The bucket RAM holds K x M points of 3 x ``FIELD_W`` bits in one
+``bnt_ram_1r1w``, addressed by the bucket address, so window k occupies
+addresses k M to k M + M - 1. The RAM's registered read is followed by one
+output register, which gives ``BUCKET_RD_LATENCY`` (2). The empty bitmap of
+K x M flops is set by ``i_clear`` and by reset, and a write clears the bit
+of its bucket. The bit is sampled with the read, and the output register
+takes the identity (0, R mod q, 0) in place of the RAM data of an empty
+bucket, so no bucket is ever initialized in the RAM.
+
+Issue pipeline
+~~~~~~~~~~~~~~
+
+Items from the recoder enter a two-entry FIFO whose ready is a register.
+Each cycle the scheduler decides on at most one accumulation. The bucket
+address of the decision is registered and reads the bucket RAM in the next
+cycle. Over the two cycles of the read, the point's y is replaced by
+q - y for a negative digit, with the subtraction split into two halves of
+``FIELD_W`` / 2 bits. The addition enters the adder three cycles after the
+decision, with the bucket as ``i_p1`` and (x, y or q - y, R mod q) as
+``i_p2``. A sum of kind ``PADD_ACCUMULATE`` is written to the bucket RAM in
+the cycle it leaves the adder, and the busy bit of its bucket is cleared at
+the same clock edge. The next decision on that bucket can come in the
+following cycle, so accumulations into one bucket are ``PADD_LATENCY`` + 4
+cycles apart (93 cycles with ``PADD_LATENCY`` 89, measured by
+``make test-msm-sched-c10k4``).
+
+Decision
+~~~~~~~~
+
+The busy bitmap has K x M flops. A bucket is busy from the decision that
+issues into it until the write of its sum. Each cycle:
+
+#. The head of the retry queue issues if its bucket is free.
+#. Otherwise the stream item issues if its bucket is free.
+#. A stream item whose bucket is busy is pushed into the retry queue and
+   the stream advances. This happens in the same cycle as a retry-head
+   issue, which frees a queue entry, or when the queue is not full.
+#. With the queue full and both the head and the stream item blocked, the
+   stream stalls.
+#. With no stream item and a blocked head, the head is moved to the tail.
+
+A stream item whose bucket is free waits while the retry head issues,
+because only one accumulation can enter the adder in a cycle. Note that
+such an item can find its bucket busy in the next cycle when the head went
+to the same bucket, and it is pushed then.
+
+Retry queue
+~~~~~~~~~~~
+
+The queue holds ``QUEUE_DEPTH`` entries (``RETRY_DEPTH``, 32, by default,
+32 to 64 allowed). The order of the entries is kept in a ``bnt_fifo`` of
+slot number, window, bucket and sign, so the head's bucket address is
+available for the busy lookup in the decision cycle. The points (x and y)
+sit in a slot RAM of ``QUEUE_DEPTH`` + 1 entries behind the RAM wrapper. A
+free-slot bitmap gives the lowest free slot to a push. The extra slot is
+needed because a push and a head issue can meet in one cycle with the
+queue full, and the push must not write the slot that the head is read
+from. A rotation moves only the queue entry and keeps its slot.
+
+``o_idle`` is high when the input FIFO and the retry queue are empty and
+no accumulation is in flight (a counter from decision to write-back).
+``o_issue`` marks a decision and ``o_retry`` a push from the stream.
+
+Scheduler assertions
+~~~~~~~~~~~~~~~~~~~~
+
+The scheduler checks at its ports that at most one accumulation per bucket
+is in flight between the adder's input and the write-back, that no bucket
+is read in the cycle of its write, and that every accumulation sum returns
+exactly ``PADD_LATENCY`` cycles after its issue with its own tag. It counts
+the items taken, the additions issued and the sums written, and requires
+the three to be equal whenever it reports idle. The retry queue must never
+overflow or underflow, and a push must always find a free slot.
+
+Reducer design
+--------------
+
+Chain RAMs
+~~~~~~~~~~
+
+Every value of a reduction lives in one of three chain RAMs of 3 x
+``FIELD_W`` bits behind the RAM wrapper, which keeps an array of up to
+4,096 bits in flops and maps a larger one to the register-file macros.
+Each addition reads at most one entry of each RAM, so a single read port
+per RAM serves one addition a cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Entries
+     - Contents
+   * - A
+     - K S + K
+     - R_s of chain k S + s, then V of each window; the combination keeps
+       its running sum in entry 0
+   * - B
+     - K S
+     - T_s of chain k S + s
+   * - C
+     - 2 K
+     - U of window k in entry 2k, the sum of T in entry 2k + 1
+   * - window
+     - W
+     - W_w at the global window index w
+
+An identity flag per entry of A, B and C, set by ``i_reduce_start`` and
+cleared by the first write, makes an entry read as the identity until it
+has been written.
+
+Additions
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Addition
+     - First operand
+     - Second operand
+     - Sum to
+   * - R step of chain (k, s)
+     - A: R_s
+     - bucket (k, j - 1)
+     - A: R_s
+   * - T step of chain (k, s)
+     - B: T_s
+     - A: R_s
+     - B: T_s
+   * - U step of window k, segment s
+     - C: U
+     - A: R_s
+     - C: U
+   * - V step of window k
+     - A: V
+     - C: U
+     - A: V
+   * - sum of T, segment s
+     - C: sum of T
+     - B: T_s
+     - C: sum of T
+   * - doubling
+     - A: V
+     - A: V
+     - A: V
+   * - window result
+     - A: V
+     - C: sum of T (B: T_0 when S = 1)
+     - window RAM
+   * - combination doubling
+     - A: sum
+     - A: sum
+     - A: sum
+   * - combination addition
+     - A: sum
+     - window RAM: W_w
+     - A: sum
+
+Reduction schedule
+~~~~~~~~~~~~~~~~~~
+
+A pass starts K S first-level chains, one per window and segment. Chain
+(k, s) walks j from s L + L down to s L + 1 with an R step and then a T
+step. When every chain of a window has finished, the window's second level
+starts three chains of its own. The U, V chain walks s from S - 1 down to
+1 with a U step and then a V step. The sum of T walks s from S - 1 down to
+0 and runs beside it (with S = 1 it is left out and the window result
+reads T_0). When the U, V chain has finished, V is doubled log2(L) times,
+and no doubling is issued while V is still the identity, so S = 1 costs
+none. The window result V + sum of T is written to the window RAM at the
+global window pK + k. ``o_reduce_done`` pulses two cycles after the last
+window result of the pass is written.
+
+A chain issues its next R step only after the T step that reads the
+current R_s has issued, because the returning R would otherwise overwrite
+the value that T has not yet read. The U, V chain follows the same rule.
+Every step waits for the sums it reads, so a chain has at most two
+additions in flight.
+
+Each cycle one addition is chosen. The second-level and combination steps
+come first, lowest window first. Then come the R steps and then the T
+steps of the first-level chains, each kind in round-robin order over the
+chains. Taking R steps first interleaves the two kinds when the sums of a
+round of R steps return in a burst, which keeps the adder full. Two
+parameters change the order for the testbench only: ``PRIORITY_T_FIRST``
+puts T steps (and V steps) ahead of R steps (and U steps), and
+``PRIORITY_FIXED`` replaces the round-robin by a fixed order from the
+lowest chain, which gives one chain every slot it can take. Both are 0 in
+the engine.
+
+The chosen addition is registered and reads the chain RAMs, the window RAM
+and the bucket RAM in the next cycle. The operands are selected and
+registered once the chain RAM data arrive, and the addition enters the
+adder when the bucket data arrive, three cycles after the choice. A sum is
+written to its entry in the cycle it leaves the adder, so dependent
+additions are ``PADD_LATENCY`` + 4 cycles apart.
+
+The first level has 2 K M additions, and with 2 K S chain steps in flight
+at once against a period of ``PADD_LATENCY`` + 4 cycles the adder is busy
+in every cycle at the defaults, so the first level takes about 2 K M
+cycles. The second level takes about (S + log2(L) + 1)(``PADD_LATENCY`` +
+4) cycles. The combination is a single chain of (W - 1)(c + 1) + 1
+additions.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure, ``PADD_LATENCY`` 89, defaults with ``SCALAR_MODULUS`` r
+     - Cycles
+     - Make target
+   * - pass of four windows (4,304 additions)
+     - 6,309
+     - ``test-msm-reduce-c10k4s16r``
+   * - last pass, two windows (2,152 additions)
+     - 5,225
+     - ``test-msm-reduce-c10k4s16r``
+   * - combination of 26 windows
+     - 25,669
+     - ``test-msm-reduce-c10k4s16r``
+   * - pass of four windows with ``PRIORITY_T_FIRST``
+     - 7,179
+     - ``test-msm-reduce-c10k4s16rt``
+
+These runs use the testbench's stand-in adder, which has the same latency
+as the point adder.
+
+Abort and checks
+~~~~~~~~~~~~~~~~
+
+``i_abort`` stops the choice of new additions at once. Sums still in
+flight are written to their entries, and ``o_idle`` rises when the last of
+them has returned. A reduction or combination may only start while
+``o_idle`` is high. Elaboration stops with an error when
+``REDUCE_SEGMENTS`` exceeds M or is not a power of 2 up to 32, or when
+``WINDOW_BITS`` is outside 4 to 12. Assertions check that no addition
+reads a chain RAM entry with an addition pending on it, that every sum
+returns to an entry with one pending, and that the bucket data arrive
+with the addition that asked for them.
