@@ -91,9 +91,15 @@ lint-msm-accum-%:
 	$(call LINT_SLANG_TOP,$*) -F dv/lint/slang.f $(ACCUM_FILES)
 	$(call LINT_SLANG_TOP,$*) -F dv/lint/slang.f $(ACCUM_FILES) $(ACCUM_NARROW)
 
+# design rule check of each unit alone, the macros read as black boxes
+elab-msm-accum: ELAB_MACROS := dv/lint/macro_ports.sv
+elab-msm-accum:
+	$(foreach top,$(ACCUM_TOPS),$(call ELAB_LINT_TOP,$(top)) $(ACCUM_FILES) &&) true
+
 MSM_UNIT_TESTS += $(addprefix test-msm-sched-,$(SCHED_BUILDS) verilator) \
   $(addprefix test-msm-reduce-,$(REDUCE_BUILDS) verilator segments-check)
 MSM_LINT += lint-msm-accum
+MSM_ELAB += elab-msm-accum
 
-.PHONY: lint-msm-accum test-msm-sched-verilator test-msm-reduce-verilator \
+.PHONY: lint-msm-accum elab-msm-accum test-msm-sched-verilator test-msm-reduce-verilator \
   test-msm-reduce-segments-check
