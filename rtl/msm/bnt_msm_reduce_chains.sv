@@ -407,7 +407,7 @@ module bnt_msm_reduce_chains
           issue.operand.p1_source = SOURCE_C;
           issue.operand.p1_identity = identity_c_r[2*window];
           issue.operand.p2_source = SOURCE_A;
-          issue.operand.p2_identity = identity_a_r[CHAIN_W'(window*S+segment)];
+          issue.operand.p2_identity = identity_a_r[A_INDEX_W'(CHAIN_W'(window*S+segment))];
           issue.operand.target = '{dest: DEST_C, addr: u_addr(window)};
         end
         OP_T_SUM: begin
