@@ -10,6 +10,7 @@ module tb_msm_reduce;
   parameter int unsigned REDUCE_SEGMENTS = 8;
   parameter bit PRIORITY_T_FIRST = 1'b0;
   parameter bit PRIORITY_FIXED = 1'b0;
+  parameter int unsigned CURVE_B = 2;
 
   localparam int unsigned POINT_W = 3 * FIELD_W;
   localparam int unsigned BUCKET_INDEX_W = WINDOW_BITS - 1;
@@ -111,10 +112,18 @@ module tb_msm_reduce;
       .i_wr_point(wr_point)
   );
 
+`ifdef ACCUM_REAL_ADDER
+  bnt_msm_padd #(
+      .FIELD_W(FIELD_W),
+      .MODULUS(MODULUS),
+      .CURVE_B(CURVE_B)
+  ) u_adder (
+`else
   tb_msm_group_adder #(
       .FIELD_W(FIELD_W),
       .MODULUS(MODULUS)
   ) u_adder (
+`endif
       .i_clk  (clk),
       .i_rst_n(rst_n),
       .i_valid(add_valid),
@@ -131,6 +140,19 @@ module tb_msm_reduce;
 
   logic [POINT_W-1:0] bucket[K][M];
   logic [POINT_W-1:0] expect_window[WINDOWS];
+  logic [POINT_W-1:0] expect_result;
+
+  // vectors of the reference model, compared projectively
+  bit projective;
+  logic [FIELD_W-1:0] bucket_x_mem[PASSES*K*M];
+  logic [FIELD_W-1:0] bucket_y_mem[PASSES*K*M];
+  logic [FIELD_W-1:0] bucket_z_mem[PASSES*K*M];
+  logic [FIELD_W-1:0] window_x_mem[WINDOWS];
+  logic [FIELD_W-1:0] window_y_mem[WINDOWS];
+  logic [FIELD_W-1:0] window_z_mem[WINDOWS];
+  logic [FIELD_W-1:0] result_x_mem[1];
+  logic [FIELD_W-1:0] result_y_mem[1];
+  logic [FIELD_W-1:0] result_z_mem[1];
   logic [POINT_W-1:0] got_window[WINDOWS];
   int unsigned written[WINDOWS];
   longint unsigned cycle;
@@ -152,6 +174,37 @@ module tb_msm_reduce;
     end
   end
 
+  function automatic logic [FIELD_W-1:0] product(input logic [FIELD_W-1:0] a,
+                                                  input logic [FIELD_W-1:0] b);
+    logic [2*FIELD_W-1:0] wide;
+    wide = {{FIELD_W{1'b0}}, a} * {{FIELD_W{1'b0}}, b};
+    return FIELD_W'(wide % {{FIELD_W{1'b0}}, g::q()});
+  endfunction
+
+  // X1 Z2 = X2 Z1 and Y1 Z2 = Y2 Z1, with every point of Z = 0 the identity
+  function automatic bit same_point(input logic [POINT_W-1:0] a, input logic [POINT_W-1:0] b);
+    if (!projective) return a === b;
+    if (g::z_of(a) == '0 || g::z_of(b) == '0) return g::z_of(a) == '0 && g::z_of(b) == '0;
+    return product(g::x_of(a), g::z_of(b)) == product(g::x_of(b), g::z_of(a)) &&
+        product(g::y_of(a), g::z_of(b)) == product(g::y_of(b), g::z_of(a));
+  endfunction
+
+  task automatic load_vectors(input string dir);
+    $readmemh({dir, "/bucket_x.hex"}, bucket_x_mem);
+    $readmemh({dir, "/bucket_y.hex"}, bucket_y_mem);
+    $readmemh({dir, "/bucket_z.hex"}, bucket_z_mem);
+    $readmemh({dir, "/window_x.hex"}, window_x_mem);
+    $readmemh({dir, "/window_y.hex"}, window_y_mem);
+    $readmemh({dir, "/window_z.hex"}, window_z_mem);
+    $readmemh({dir, "/result_x.hex"}, result_x_mem);
+    $readmemh({dir, "/result_y.hex"}, result_y_mem);
+    $readmemh({dir, "/result_z.hex"}, result_z_mem);
+    for (int w = 0; w < WINDOWS; w++) begin
+      expect_window[w] = g::make(window_x_mem[w], window_y_mem[w], window_z_mem[w]);
+    end
+    expect_result = g::make(result_x_mem[0], result_y_mem[0], result_z_mem[0]);
+  endtask
+
   function automatic logic [POINT_W-1:0] window_sum(input int unsigned window);
     logic [POINT_W-1:0] total;
     total = g::identity();
@@ -169,11 +222,16 @@ module tb_msm_reduce;
     point = g::random_point();
     for (int k = 0; k < K; k++) begin
       for (int j = 0; j < M; j++) begin
-        if (mode == "one") bucket[k][j] = point;
+        if (projective) begin
+          bucket[k][j] = g::make(bucket_x_mem[(pass_index*K+k)*M+j],
+                                 bucket_y_mem[(pass_index*K+k)*M+j],
+                                 bucket_z_mem[(pass_index*K+k)*M+j]);
+        end else if (mode == "one") bucket[k][j] = point;
         else if ($urandom_range(0, 4) == 0) bucket[k][j] = g::identity();
         else bucket[k][j] = g::random_point();
         // an empty bucket is left unwritten so that the RAM's empty bitmap supplies it
-        if (mode == "one" || bucket[k][j] != g::identity() || $urandom_range(0, 1) == 0) begin
+        if (projective ? g::z_of(bucket[k][j]) != '0 :
+            mode == "one" || bucket[k][j] != g::identity() || $urandom_range(0, 1) == 0) begin
           wr_valid <= 1'b1;
           wr_addr <= ADDR_W'(k * M + j);
           wr_point <= bucket[k][j];
@@ -183,7 +241,9 @@ module tb_msm_reduce;
     end
     wr_valid <= 1'b0;
     for (int k = 0; k < K; k++) begin
-      if (pass_index * K + k < WINDOWS) expect_window[pass_index*K+k] = window_sum(k);
+      if (!projective && pass_index * K + k < WINDOWS) begin
+        expect_window[pass_index*K+k] = window_sum(k);
+      end
     end
   endtask
 
@@ -220,7 +280,7 @@ module tb_msm_reduce;
     wait_for(EVENT_REDUCE_DONE, PASS_LIMIT, $sformatf("pass %0d", pass_index), ok, cycles);
     for (int w = 0; w < WINDOWS; w++) begin
       if (w / K == pass_index) begin
-        if (written[w] != 1 || got_window[w] !== expect_window[w]) begin
+        if (written[w] != 1 || !same_point(got_window[w], expect_window[w])) begin
           $display("reduce: pass %0d window %0d written %0d times, %0h, expected %0h", pass_index,
                    w, written[w], got_window[w], expect_window[w]);
           ok = 1'b0;
@@ -274,12 +334,13 @@ module tb_msm_reduce;
       expected = g::add(expected, g::scale(weight, expect_window[w]));
       for (int i = 0; i < WINDOW_BITS; i++) weight = g::add_mod(weight, weight);
     end
+    if (projective) expected = expect_result;
     @(posedge clk);
     combine_start <= 1'b1;
     @(posedge clk);
     combine_start <= 1'b0;
     wait_for(EVENT_COMBINE_DONE, COMBINE_LIMIT, "combination", ok, cycles);
-    if (ok && result !== expected) begin
+    if (ok && !same_point(result, expected)) begin
       $display("reduce: combination %0h, expected %0h", result, expected);
       ok = 1'b0;
     end
@@ -290,9 +351,15 @@ module tb_msm_reduce;
   endtask
 
   initial begin
+    string vectors;
     int unsigned seed;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     if (!$value$plusargs("mode=%s", mode)) mode = "random";
+    projective = $value$plusargs("vectors=%s", vectors);
+    if (projective) begin
+      mode = "model";
+      load_vectors(vectors);
+    end
     cycle = 0;
     adds = 0;
     passed = 0;

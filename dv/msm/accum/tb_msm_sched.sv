@@ -7,6 +7,7 @@ module tb_msm_sched;
   parameter int unsigned WINDOW_BITS = 10;
   parameter int unsigned WINDOWS_PER_PASS = 4;
   parameter int unsigned QUEUE_DEPTH = RETRY_DEPTH;
+  parameter int unsigned CURVE_B = 2;
 
   localparam int unsigned POINT_W = 3 * FIELD_W;
   localparam int unsigned BUCKET_INDEX_W = WINDOW_BITS - 1;
@@ -14,6 +15,7 @@ module tb_msm_sched;
   localparam int unsigned BUCKETS = 1 << BUCKET_INDEX_W;
   localparam int unsigned ENTRIES = WINDOWS_PER_PASS * BUCKETS;
   localparam int unsigned RESET_CYCLES = 5;
+  localparam int unsigned MAX_ITEMS = 4096;
   // cycles a pass may take per item, beyond the serialized worst case of one bucket
   localparam longint unsigned ITEM_LIMIT = PADD_LATENCY + 16;
 
@@ -117,10 +119,18 @@ module tb_msm_sched;
       .i_wr_point(wr_point)
   );
 
+`ifdef ACCUM_REAL_ADDER
+  bnt_msm_padd #(
+      .FIELD_W(FIELD_W),
+      .MODULUS(MODULUS),
+      .CURVE_B(CURVE_B)
+  ) u_adder (
+`else
   tb_msm_group_adder #(
       .FIELD_W(FIELD_W),
       .MODULUS(MODULUS)
   ) u_adder (
+`endif
       .i_clk  (clk),
       .i_rst_n(rst_n),
       .i_valid(padd_valid),
@@ -135,8 +145,16 @@ module tb_msm_sched;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  // expected buckets of the pass
+  // expected buckets of the pass, compared projectively for vectors of the real adder
   logic [POINT_W-1:0] expect_bucket[ENTRIES];
+  bit projective;
+  logic [31:0] count_mem[1];
+  logic [FIELD_W-1:0] item_x_mem[MAX_ITEMS];
+  logic [FIELD_W-1:0] item_y_mem[MAX_ITEMS];
+  logic [31:0] item_meta_mem[MAX_ITEMS];
+  logic [FIELD_W-1:0] bucket_x_mem[ENTRIES];
+  logic [FIELD_W-1:0] bucket_y_mem[ENTRIES];
+  logic [FIELD_W-1:0] bucket_z_mem[ENTRIES];
   item_t stream_q[$];
   int unsigned gap_percent;
   int unsigned passed;
@@ -184,6 +202,21 @@ module tb_msm_sched;
       end
     end
   end
+
+  function automatic logic [FIELD_W-1:0] product(input logic [FIELD_W-1:0] a,
+                                                  input logic [FIELD_W-1:0] b);
+    logic [2*FIELD_W-1:0] wide;
+    wide = {{FIELD_W{1'b0}}, a} * {{FIELD_W{1'b0}}, b};
+    return FIELD_W'(wide % {{FIELD_W{1'b0}}, g::q()});
+  endfunction
+
+  // X1 Z2 = X2 Z1 and Y1 Z2 = Y2 Z1, with every point of Z = 0 the identity
+  function automatic bit same_point(input logic [POINT_W-1:0] a, input logic [POINT_W-1:0] b);
+    if (!projective) return a === b;
+    if (g::z_of(a) == '0 || g::z_of(b) == '0) return g::z_of(a) == '0 && g::z_of(b) == '0;
+    return product(g::x_of(a), g::z_of(b)) == product(g::x_of(b), g::z_of(a)) &&
+        product(g::y_of(a), g::z_of(b)) == product(g::y_of(b), g::z_of(a));
+  endfunction
 
   function automatic int unsigned address(input int unsigned window, input int unsigned bucket);
     return window * BUCKETS + bucket;
@@ -261,7 +294,7 @@ module tb_msm_sched;
             @(posedge clk);
             #1;
           end while (!rd_valid);
-          if (rd_point !== expect_bucket[i]) begin
+          if (!same_point(rd_point, expect_bucket[i])) begin
             if (mismatches < 5) begin
               $display("sched: %s: bucket %0d is %0h, expected %0h", name, i, rd_point,
                        expect_bucket[i]);
@@ -388,7 +421,42 @@ module tb_msm_sched;
     finish_case(name, ok);
   endtask
 
+  // items and bucket sums from the reference model, one pass
+  task automatic case_vectors(input string dir);
+    bit ok;
+    longint unsigned cycles;
+    int unsigned items;
+    $readmemh({dir, "/count.hex"}, count_mem);
+    items = count_mem[0];
+    $readmemh({dir, "/item_x.hex"}, item_x_mem, 0, items - 1);
+    $readmemh({dir, "/item_y.hex"}, item_y_mem, 0, items - 1);
+    $readmemh({dir, "/item_meta.hex"}, item_meta_mem, 0, items - 1);
+    $readmemh({dir, "/bucket_x.hex"}, bucket_x_mem);
+    $readmemh({dir, "/bucket_y.hex"}, bucket_y_mem);
+    $readmemh({dir, "/bucket_z.hex"}, bucket_z_mem);
+    start_pass();
+    for (int i = 0; i < ENTRIES; i++) begin
+      expect_bucket[i] = g::make(bucket_x_mem[i], bucket_y_mem[i], bucket_z_mem[i]);
+    end
+    for (int i = 0; i < items; i++) begin
+      item_t item;
+      item.x = item_x_mem[i];
+      item.y = item_y_mem[i];
+      item.window = item_meta_mem[i][15:0] / BUCKETS;
+      item.bucket = item_meta_mem[i][15:0] % BUCKETS;
+      item.negative = item_meta_mem[i][16];
+      stream_q.push_back(item);
+    end
+    run_pass("vectors", 10, ok, cycles);
+    if (items == 0 || retries_seen == 0) begin
+      $display("sched: vectors: %0d items and %0d retries", items, retries_seen);
+      ok = 1'b0;
+    end
+    finish_case("vectors", ok);
+  endtask
+
   initial begin
+    string vectors;
     int unsigned seed;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     cycle = 0;
@@ -402,14 +470,19 @@ module tb_msm_sched;
     repeat (RESET_CYCLES) @(posedge clk);
     rst_n <= 1'b1;
 
-    case_hot_one();
-    case_hot_two();
-    case_beside_issue();
-    case_rotation();
-    case_few(3, 400);
-    case_random("random", 2000, 0);
-    // back-to-back passes, each started by a clear as soon as the last one is idle
-    for (int pass = 0; pass < 3; pass++) case_random($sformatf("pass_%0d", pass), 600, 25);
+    projective = $value$plusargs("vectors=%s", vectors);
+    if (projective) begin
+      case_vectors(vectors);
+    end else begin
+      case_hot_one();
+      case_hot_two();
+      case_beside_issue();
+      case_rotation();
+      case_few(3, 400);
+      case_random("random", 2000, 0);
+      // back-to-back passes, each started by a clear as soon as the last one is idle
+      for (int pass = 0; pass < 3; pass++) case_random($sformatf("pass_%0d", pass), 600, 25);
+    end
 
     $display("sched: %0d passed, %0d failed", passed, failed);
     $finish;
