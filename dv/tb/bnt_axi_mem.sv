@@ -1,6 +1,11 @@
 module bnt_axi_mem
   import bnt_tb_pkg::*;
-(
+#(
+    parameter int MAX_BURST = MAX_BURST_BEATS,
+    parameter int DESC_ALIGN_SHIFT = DESC_SHIFT,
+    parameter int DESC_BEATS = DESC_FETCH_BEATS,
+    parameter logic [AXI_STRB_W-1:0] STATUS_STRB = STRB_STATUS
+) (
     input  logic                     i_clk,
     input  logic                     i_rst_n,
     input  cycle_t                   i_cycle,
@@ -329,12 +334,12 @@ module bnt_axi_mem
         write_beat_t beat = write_beats.pop_front();
         addr_t index = (burst.addr >> BEAT_SHIFT) + addr_t'(k);
         if (beat.last != (k == int'(burst.len))) wlast_error_r <= 1'b1;
-        if (burst.len == 0 && beat.strb == STRB_STATUS) status = 1'b1;
+        if (burst.len == 0 && beat.strb == STATUS_STRB) status = 1'b1;
         if (burst.resp != AXI_RESP_OKAY) continue;
         if (write_order) held_beats[next_write_tag].push_back(beat);
         else apply_beat(index, beat);
       end
-      if (status && burst.addr[DESC_SHIFT-1:0] != '0) status_addr_error_r <= 1'b1;
+      if (status && burst.addr[DESC_ALIGN_SHIFT-1:0] != '0) status_addr_error_r <= 1'b1;
       if (write_order) latency += random_word() % (wr_latency + 1);
       write_resps.push_back('{id: burst.id, addr: burst.addr, len: burst.len, resp: burst.resp,
                             status: status, due: due_cycle(latency), issued: burst.issued,
@@ -585,7 +590,7 @@ module bnt_axi_mem
   a_aw_shape :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     aw_hs |-> i_axi_awburst == AXI_BURST_INCR && i_axi_awsize == AXI_SIZE_BEAT
-      && 32'(i_axi_awlen) < MAX_BURST_BEATS && i_axi_awaddr[BEAT_SHIFT-1:0] == '0
+      && 32'(i_axi_awlen) < MAX_BURST && i_axi_awaddr[BEAT_SHIFT-1:0] == '0
       && 13'(i_axi_awaddr[11:0]) + ((13'(i_axi_awlen) + 13'd1) << BEAT_SHIFT) <= 13'(PAGE_BYTES))
   else begin
     protocol_errors++;
@@ -597,7 +602,7 @@ module bnt_axi_mem
   a_ar_shape :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ar_hs |-> i_axi_arburst == AXI_BURST_INCR && i_axi_arsize == AXI_SIZE_BEAT
-      && 32'(i_axi_arlen) < MAX_BURST_BEATS && i_axi_araddr[BEAT_SHIFT-1:0] == '0
+      && 32'(i_axi_arlen) < MAX_BURST && i_axi_araddr[BEAT_SHIFT-1:0] == '0
       && 13'(i_axi_araddr[11:0]) + ((13'(i_axi_arlen) + 13'd1) << BEAT_SHIFT) <= 13'(PAGE_BYTES))
   else begin
     protocol_errors++;
@@ -609,11 +614,11 @@ module bnt_axi_mem
   a_desc_fetch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ar_hs && i_axi_arid == DESC_FETCH_ID |->
-      i_axi_arlen == len_t'(DESC_FETCH_BEATS - 1) && i_axi_araddr[DESC_SHIFT-1:0] == '0)
+      i_axi_arlen == len_t'(DESC_BEATS - 1) && i_axi_araddr[DESC_ALIGN_SHIFT-1:0] == '0)
   else begin
     protocol_errors++;
-    $error("axi: descriptor fetch addr %h len %0d is not one aligned two-beat burst",
-           $sampled(i_axi_araddr), $sampled(i_axi_arlen));
+    $error("axi: descriptor fetch addr %h len %0d is not one aligned burst of %0d beats",
+           $sampled(i_axi_araddr), $sampled(i_axi_arlen), DESC_BEATS);
   end
 
   a_reads_outstanding :
@@ -627,7 +632,7 @@ module bnt_axi_mem
   // write data
   a_w_strobes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    w_hs |-> i_axi_wstrb == STRB_ALL || (i_axi_wstrb == STRB_STATUS && i_axi_wlast && w_first_r))
+    w_hs |-> i_axi_wstrb == STRB_ALL || (i_axi_wstrb == STATUS_STRB && i_axi_wlast && w_first_r))
   else begin
     protocol_errors++;
     $error("axi: write strobes %h first %0d last %0d", $sampled(i_axi_wstrb), $sampled(w_first_r),
