@@ -872,9 +872,10 @@ class Generator:
         self.apbr(RING_HEAD, self.head)
 
         self.comment("disabled while a job is in flight: still ignored")
-        job = self.make_job(step.get("job", {"n": 16}))
-        self.queue([job])
-        self.emit("watch", "r", "%x" % job.scalars_addr, "%x" % (job.scalars_addr + BEAT - 1))
+        first = self.make_job(step.get("job", {"n": 16}))
+        second = self.make_job({"n": 5})
+        self.queue([first, second])
+        self.emit("watch", "r", "%x" % first.scalars_addr, "%x" % (first.scalars_addr + BEAT - 1))
         self.emit("waitacc", 1, self.wait_cycles)
         self.set_enable(0)
         self.apbr(STATUS, 1)
@@ -883,9 +884,18 @@ class Generator:
         self.apbr(RING_BASE_LO, values[RING_BASE_LO])
         self.apbr(RING_SIZE, values[RING_SIZE])
         self.apbr(RING_HEAD, self.head)
-        self.comment("the job in flight completes normally")
+
+        self.comment("the job in flight completes normally, and the next one is not fetched")
+        self.queued = [first]
         self.wait_all()
+        self.emit("idle", 2000)
+        self.emit("statcount", self.status_writes)
+        self.apbr(STATUS, 0)
+        self.apbr(RING_TAIL, self.tail)
+        self.queued = [second]
+        self.arm(second)
         self.set_enable(1)
+        self.wait_all()
 
     def step_qerr(self, step):
         job = self.make_job(step["job"])

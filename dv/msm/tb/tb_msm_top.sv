@@ -262,6 +262,8 @@ module tb_msm_top #(
   bit guard_write[$];
   len_t write_lens[$];
   int unsigned write_beat = 0;
+  bit job_in_flight = 1'b0;
+  int unsigned results_open = 0;
   localparam int REPORTED_TRAFFIC_ERRORS = 8;
   int unsigned traffic_errors = 0;
 
@@ -277,7 +279,25 @@ module tb_msm_top #(
     if (!rst_n) begin
       write_lens.delete();
       write_beat = 0;
+      job_in_flight = 1'b0;
+      results_open = 0;
     end else begin
+      // one job at a time, and the next descriptor fetched after the last status write
+      if (axi_arvalid && axi_arready && axi_arid == DESC_FETCH_ID) begin
+        if (job_in_flight)
+          traffic_error($sformatf("descriptor fetch %h before the last job's status write ended",
+                                  axi_araddr));
+        job_in_flight = 1'b1;
+      end
+      if (axi_rvalid && axi_rready && axi_rid == DESC_FETCH_ID && axi_rresp != AXI_RESP_OKAY)
+        job_in_flight = 1'b0;
+      if (axi_bvalid && axi_bready) begin
+        if (u_mem.bstatus_r) job_in_flight = 1'b0;
+        else if (results_open > 0) results_open--;
+      end
+      if (axi_awvalid && axi_awaddr >= ring_lo && axi_awaddr <= ring_hi && results_open != 0)
+        traffic_error($sformatf("status write %h before the result write's response", axi_awaddr));
+
       if (axi_arvalid && axi_arready) begin
         in_ring = axi_araddr >= ring_lo && axi_araddr <= ring_hi;
         if (in_ring != (axi_arid == DESC_FETCH_ID))
@@ -301,6 +321,7 @@ module tb_msm_top #(
                                     axi_awaddr, axi_awlen, guard_lo[i], guard_hi[i]));
         end
         write_lens.push_back(axi_awlen);
+        if (!status) results_open++;
       end
       if (axi_wvalid && axi_wready) begin
         if (write_lens.size() > 0) begin
@@ -1031,6 +1052,15 @@ module tb_msm_top #(
             parse_dec(tokens[2], number[1]);
         if (!ok) fail_check({"bad line: ", tokens_text(tokens)});
         else wait_status(int'(number[0]), number[1]);
+      end
+
+      "statcount": begin
+        ok = tokens.size() == 2 && parse_dec(tokens[1], number[0]);
+        if (!ok) fail_check({"bad line: ", tokens_text(tokens)});
+        else if (u_mem.status_count == int'(number[0])) pass_check();
+        else
+          fail_check($sformatf("statcount expected %0d status writes seen %0d", number[0],
+                               u_mem.status_count));
       end
 
       "jobcycles": begin
