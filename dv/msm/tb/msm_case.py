@@ -145,6 +145,7 @@ class Generator:
       seed         seed of the points, scalars and garbage
       config       memory behaviour [rd_latency, wr_latency, stall_pct, reorder, seed]
       ring         {"base": hex, "size": n}, programmed before the first step
+      data_base    first address of the jobs' data (hex, default 1000000)
       irq_enable   initial IRQ_ENABLE (default 7)
       enable       set CTRL.ENABLE before the first step (default true)
       wait_cycles  time-out of every wait (default 2000000)
@@ -217,7 +218,7 @@ class Generator:
         self.wait_cycles = case.get("wait_cycles", 2000000)
         self.lines = []
         self.files = 0
-        self.next_area = DATA_BASE
+        self.next_area = hexnum(case.get("data_base", DATA_BASE))
 
         # block state as the specification gives it
         self.ring_base = 0

@@ -1,0 +1,433 @@
+Bandoneon MSM engine test plan
+==============================
+
+The MSM engine is verified at its ports against the MSM engine interface
+specification. The top-level testbench (``tb_msm_top``) connects
+``bnt_msm_top`` to the APB master and the AXI4 slave memory of the NTT
+engine's testbench. Each case is a JSON file in ``dv/msm/tests/cases``.
+The case generator (``dv/msm/tb/msm_case.py``) turns a case into a script
+of memory loads, register accesses, waits and checks, with the memory
+images and expected results in hex files beside it, and takes every
+expected value from the reference model (``dv/msm/model/msm_model.py``).
+A case passes when every check of its script passes and no bus rule,
+assertion or cycle watchdog fails.
+
+Top-level testbench
+-------------------
+
+The testbench takes the block's seven parameters on the command line and
+passes them to ``bnt_msm_top``. It holds reset for eight cycles, then reads
+the script given by ``+script`` line by line, and ends with the line
+``tb: N passed, N failed``. Every script line that checks something counts
+as one check. ``+max_cycles`` sets the cycle watchdog, whose expiry fails
+the run. In the simulator the block starts from a random two-state value
+in every register (``--two-state-module bnt_msm_top``), as the NTT
+engine's top level does. The same testbench builds under Verilator.
+
+The APB master drives one access at a time with no wait states expected.
+The memory model answers reads after a set latency, reorders and
+interleaves read data and write responses across IDs, stalls each ready
+and each response on a set share of cycles, adds latency to bursts in a
+range, and answers the bursts that touch a range with SLVERR or DECERR.
+It logs every error response that the block takes. Both models are shared
+with the NTT engine. The memory model takes the MSM engine's burst rules
+as parameters: 32 beats at most, descriptor fetches of one beat at
+64-byte alignment, and status strobes on bytes 4 to 19.
+
+.. list-table:: Checks
+   :header-rows: 1
+
+   * - Check
+     - Where
+   * - Burst type, size, length and alignment, no 4 KiB crossing, at most
+       32 reads outstanding, AXI handshake stability, ``WLAST`` on the last
+       beat only
+     - memory model, on every transfer
+   * - ARID 31 used for exactly the reads inside the ring, as one beat
+     - testbench, on every read request
+   * - Every write is either a single-beat status write inside the ring
+       with strobes on bytes 4 to 19, or a three-beat result write at a
+       256-byte aligned address with every strobe set
+     - testbench and memory model, on every write
+   * - No descriptor fetch while a job is in flight, and no status write
+       offered while a result write waits for its response
+     - testbench, every cycle
+   * - No read or write of a guarded range (the result of a job that must
+       leave it untouched, the beat after the last point and the last
+       scalar beat, and the data of a bad descriptor)
+     - testbench, on every request
+   * - ``o_pready``, the AXI valids and readies and ``o_irq`` low in every
+       cycle of reset, and no APB write taken in reset
+     - assertions, and the ``resetwrite`` command
+   * - Register values, masked, and ``PSLVERR`` with zero read data on an
+       unmapped offset
+     - ``apbr``, ``apberr``, ``rocheck``
+   * - Descriptor after the job: every byte, with status word,
+       ``ERR_ADDR`` and ``ERR_INDEX``
+     - ``check``
+   * - ``ERR_ADDR``, channel and response of an AXI error against the
+       first error response in the memory's log, and the same burst in
+       ``JERR_INFO`` and ``JERR_ADDR``
+     - ``errfirst``
+   * - Result against the model's point, compared projectively, every
+       coordinate below q with no bit set above ``FIELD_W``, the identity
+       as X = 0 and Z = 0
+     - ``point``
+   * - Result region untouched, against the random data placed there
+     - ``check``, with a write guard
+   * - Performance counters against the model's count or a bound, stall
+       counters against the testbench's own count of stall cycles
+     - ``counter``, ``countermin``, ``stallcheck``
+   * - Level of ``o_irq`` against ``IRQ_STATUS & IRQ_ENABLE``
+     - ``irq``
+
+The projective comparison is done in the testbench, because the block's
+representative depends on memory timing. It forms X Z' and X' Z as
+768-bit products and reduces them by shifted subtractions of q. The
+expected point is the model's own projective result.
+
+Script commands
+---------------
+
+Numbers are hexadecimal except counts and cycles. File names are relative
+to the script's folder.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Action
+   * - ``config RD WR STALL REORDER SEED [ORDER]``
+     - memory latency, stall percentage, reordering and seed
+   * - ``ring BASE SIZE``
+     - the ring range that the traffic checks use
+   * - ``load ADDR FILE``, ``mem ADDR BEAT``
+     - memory contents, one 512-bit beat a line
+   * - ``apbw OFF VALUE``, ``apbr OFF VALUE MASK``, ``poll OFF VALUE MASK CYCLES``
+     - register write, checked read, read until equal
+   * - ``apberr r|w OFF VALUE SLVERR``, ``rocheck OFF VALUE``
+     - access with the given ``PSLVERR``, write to a read-only register
+   * - ``statwait COUNT CYCLES``, ``statcount COUNT``
+     - wait for that many status write responses, or check the count
+   * - ``watch r|w LO HI``, ``waitacc COUNT CYCLES``
+     - wait for that many bursts that touch the range
+   * - ``err LO HI r|w RESP``, ``errclear``, ``errlog``, ``errfirst DESC INDEX``
+     - error responses on a range, and the check of an AXI_ERROR job
+   * - ``delay LO HI r|w CYCLES``, ``delayclear``
+     - added latency on a range
+   * - ``guard r|w LO HI``, ``unguard``
+     - ranges that the block must not read or write
+   * - ``check ADDR BEAT MASK``, ``checkany ADDR MASK A B``
+     - memory beat, or one of two values
+   * - ``point ADDR FILE``, ``pointif DESC STATUS ADDR FILE``
+     - result against X, Y and Z in the file, or only when the job ends
+       with that status word
+   * - ``counter OFF VALUE``, ``countermin OFF VALUE``, ``show64 OFF LABEL``
+     - 64-bit counter read as HI, LO, HI, compared or shown
+   * - ``stallcheck MIN``
+     - stall counters against the testbench's counts, with the bus idle
+   * - ``rate LABEL OFF OFF``, ``jobcycles LABEL``
+     - ratio of two counters, cycles of the last job from its descriptor
+       fetch to its status write response
+   * - ``reset CYCLES``, ``resetwrite OFF VALUE CYCLES``
+     - reset, or reset with an APB write held in its access phase
+   * - ``irq LEVEL CYCLES``, ``idle CYCLES``, ``end``
+     - wait for the interrupt level, wait, end of script
+
+Running the cases
+-----------------
+
+``dv/run_top.py``, the NTT engine's runner, runs the cases. It generates
+each case's script with ``msm_case.py``, starts one simulator run a case,
+lets the first run of each parameter set fill the simulator's cache before
+the others of the set start, and runs ``JOBS`` cases at once. It ends with
+``test: N passed, N failed``. A case listed in
+``dv/msm/known_failures.txt`` with its reason fails without failing the
+target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Cases
+   * - ``make test-msm-top``
+     - ``dv/msm/tests/cases``, every case at ``FIELD_W`` 64, in CI
+   * - ``make test-msm-top-384``
+     - ``dv/msm/tests/cases/w384``, the default build on BLS12-381
+   * - ``make test-msm-perf``
+     - ``dv/msm/tests/cases/perf``, thousands of points with memory latency
+       of 150 cycles and 20% ready stalls
+   * - ``make test-msm-top-verilator``
+     - ``MSM_VERILATOR_CASES`` under Verilator
+
+``MSM_TOP_CASES`` names a subset of the cases of the first two targets.
+
+Builds
+------
+
+The narrow builds use the test curve, ``FIELD_W`` 64 with
+q_t = ``0x3fffffffffffffc7`` and ``CURVE_B`` 2. Their 16-bit scalar
+modulus ``0xfff1`` gives B = 16 and W = 5, so with K = 2 the last of three
+passes holds a single window.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - ``SCALAR_MODULUS``
+     - c
+     - K
+     - S
+     - Cases
+   * - narrow
+     - ``0xfff1``
+     - 4
+     - 2
+     - 2
+     - every case not listed below
+   * - one window a pass
+     - ``0xfff1``
+     - 4
+     - 1
+     - 2
+     - ``build_k1``
+   * - three windows a pass
+     - ``0xfff1``
+     - 4
+     - 3
+     - 2
+     - ``build_k3``
+   * - one segment
+     - ``0xfff1``
+     - 4
+     - 2
+     - 1
+     - ``build_s1``
+   * - default windows
+     - r
+     - 10
+     - 4
+     - 16
+     - ``build_r``, ``abort_after_accumulation``, ``perf_n4096``
+   * - default
+     - r, on BLS12-381 at ``FIELD_W`` 384
+     - 10
+     - 4
+     - 16
+     - ``w384/*``
+
+Cases
+-----
+
+Every case starts by reading every register in the first cycles after
+reset, programs the ring and enables the block. Every job is checked in
+full when its status is written: the whole descriptor, the result or the
+untouched result region, ``RING_HEAD``, ``RING_TAIL``, ``LAST_STATUS``,
+``LAST_INDEX``, ``PERF_JOBS``, ``JERR_INFO``, ``IRQ_STATUS`` and the level
+of ``o_irq``. Points are random points of the curve and scalars are random
+below ``SCALAR_MODULUS`` unless the table says otherwise. Jobs of up to 64
+points also have the model's bucket sum checked against its direct sum
+before the script is written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - What it checks
+   * - ``n1``, ``n2``, ``n15``, ``n16``, ``n17_odd``
+     - N = 1, 2, 15, 16 and 17, the partial last chunk, and the ignored
+       upper half of the last scalar beat of odd N, filled with garbage
+       that is not below ``SCALAR_MODULUS``
+   * - ``n2000``
+     - 2,000 points whose arrays cross 4 KiB boundaries and the 4 GiB
+       boundary, reordered read data
+   * - ``scalars_zero_one_max``
+     - scalars 0, 1 and ``SCALAR_MODULUS`` - 1 among random ones, and jobs
+       of only ``SCALAR_MODULUS`` - 1 and only 1
+   * - ``scalars_all_zero``
+     - the identity as the result, and no accumulation
+   * - ``scalars_all_equal``
+     - one hot bucket in every window
+   * - ``scalars_binary``
+     - every scalar 0 or 1
+   * - ``digits_half_window``
+     - window values 2^(c-1) (digit 2^(c-1)), 2^(c-1) + 1 and 2^c - 1
+       (negative digits with a carry out), 2^(c-1) - 1 and 0
+   * - ``digits_top_carry``
+     - the largest scalars, with carries into the top window
+   * - ``points_infinity``
+     - every point at infinity, and a quarter of them
+   * - ``points_negated_pairs``
+     - P and -P with equal scalars in one bucket
+   * - ``point_repeated``
+     - one point many times, with random scalars and with equal ones, so
+       a bucket adds a point to itself
+   * - ``ring_back_to_back``
+     - seven jobs of sizes 1 to 64 in a ring of five entries above 4 GiB,
+       queued four and three at a time, wrapping around the ring
+   * - ``memory_slow_stalls``
+     - read and write latency of 150 cycles and 20% ready stalls, with the
+       stall counters
+   * - ``bad_desc_scalars_32``, ``bad_desc_points_64``,
+       ``bad_desc_result_fc0``
+     - bases aligned below their rule: scalars at 32 bytes, points at 64
+       bytes, the result at 64 bytes (offsets 0x40, 0x80 and 0xfc0 of a
+       page)
+   * - ``bad_desc_n_zero``, ``bad_desc_n_above``
+     - N = 0, N = 2^26 + 1 and N = 2^32 - 1
+   * - ``bad_desc_opcode``, ``bad_desc_reserved_bits``
+     - opcodes 0, 2 and 0xff, CTRL bits 9 and 31, a bit in byte 48 and in
+       byte 63
+   * - ``noncanon_scalar``
+     - a scalar equal to ``SCALAR_MODULUS``, and one of all ones
+   * - ``noncanon_coordinate``
+     - x equal to q, y of all ones in its field
+   * - ``noncanon_outside_bits``
+     - a bit set at ``FIELD_W`` in beat 0, at 385, at 511, and at 400 in
+       beat 1
+   * - ``noncanon_infinity``
+     - the infinity flag with x nonzero, and with y nonzero
+   * - ``noncanon_two_offenders``
+     - two offenders with the lower index reported, a scalar below a
+       point and a point below a scalar, and POINT and SCALAR both set at
+       one index
+   * - ``noncanon_last_chunk``
+     - an offending point and an offending odd scalar in the last partial
+       chunk
+   * - ``read_error_points_slverr``, ``read_error_scalars_decerr``
+     - SLVERR on points of a middle chunk, DECERR on scalars of the last
+       chunk, each followed by a job of another size
+   * - ``write_error_result``
+     - SLVERR and DECERR on the result write, then a good job
+   * - ``abort_fetch``, ``abort_before``
+     - abort with the descriptor fetch outstanding, and after the first
+       scalar read request before any data has arrived
+   * - ``abort_during``
+     - abort in the second pass during accumulation
+   * - ``abort_after_accumulation``
+     - abort after the last pass's reads, during reduction and
+       combination, at the default windows
+   * - ``abort_result_write``
+     - abort with the result write's response held back, ending ABORTED
+       or DONE
+   * - ``abort_idle``
+     - abort with no job in flight clears ``CTRL.ENABLE`` only
+   * - ``queue_error_fetch``, ``queue_error_status``
+     - SLVERR and DECERR on descriptor fetches and on status writes,
+       ``QERR_INFO``, ``QERR_ADDR``, ``RING_TAIL``, ``STATUS``, the
+       interrupt, and the job run again after ``CTRL.ENABLE``
+   * - ``reset_mid_job``
+     - reset during accumulation and during the result write, every
+       register from the first cycle after reset, and a job with one hot
+       bucket afterwards
+   * - ``reset_first_cycles``
+     - an APB write held through reset takes no effect, and a job queued
+       from the first cycle after reset
+   * - ``registers``
+     - read-only registers ignore writes, reserved bits, ``CTRL.ABORT``
+       and ``PERF_CTRL`` read zero, address bits 1:0 ignored,
+       ``IRQ_STATUS`` write-one-to-clear, ``RING_SIZE`` clearing the head
+       and tail, ``RING_HEAD`` not below ``RING_SIZE`` ignored, and
+       thirteen unmapped offsets with ``PSLVERR``
+   * - ``ring_rules``
+     - ring base and size writes ignored while enabled and while busy,
+       and a job in flight completing after ``CTRL.ENABLE`` is cleared
+       with the next one left unfetched
+   * - ``interrupt``
+     - ``JOB_DONE`` only for jobs with the IRQ bit, ``JOB_ERROR`` for any
+       other outcome, ``QUEUE_ERROR``, every enable and ``o_irq``
+   * - ``perf_counters``
+     - ``PERF_ACC_ADDS`` equal to the model's count of nonzero digits of
+       finite points, ``PERF_ADDS`` at least that, the clear, and the stall
+       counters
+   * - ``build_k1``, ``build_k3``, ``build_s1``, ``build_r``
+     - random, edge-digit and top-carry scalars on the other builds
+   * - ``w384/bls_n1``, ``w384/bls_n17``, ``w384/bls_n300``
+     - BLS12-381 with 1, 17 and 300 points, the last with latency of 150
+       cycles and 20% stalls
+   * - ``w384/bls_infinity``, ``w384/bls_negated_pairs``
+     - points at infinity, and P with -P, on BLS12-381
+   * - ``w384/bls_read_error``, ``w384/bls_non_canonical``
+     - DECERR on a point read, and x = q with a scalar equal to r
+   * - ``perf/perf_n4096``, ``perf/perf_n2048_small_windows``
+     - cycles of the job, ``PERF_ACC_ADDS`` / ``PERF_ACC_CYCLES`` and
+       ``PERF_ADDS`` / ``PERF_CYCLES``, with latency of 150 cycles and 20%
+       stalls
+
+Coverage of the specification
+-----------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Section
+     - Cases
+   * - Parameters
+     - the six builds, ``CAPS``, ``FIELD`` and ``SCALAR`` in every case
+   * - Ports, Reset
+     - every case (assertions), ``reset_mid_job``, ``reset_first_cycles``
+   * - APB slave, Registers
+     - ``registers``, ``ring_rules``, ``interrupt``, every case's reset
+       values
+   * - Descriptor ring
+     - ``ring_back_to_back``, ``ring_rules``, ``queue_error_*``
+   * - Descriptor format
+     - ``bad_desc_*``, and every job's descriptor check
+   * - Memory formats
+     - ``n*``, ``noncanon_*``, ``points_infinity``, every result check
+   * - Job outcomes
+     - ``noncanon_*``, ``read_error_*``, ``write_error_result``,
+       ``abort_*``, ``bad_desc_*``
+   * - Ordering
+     - every case (traffic checks), ``queue_error_status``
+   * - Abort and queue errors
+     - ``abort_*``, ``queue_error_*``
+   * - Interrupt
+     - ``interrupt``, every job's check
+   * - Memory traffic
+     - every case (traffic checks), ``n17_odd`` and ``n15`` (no read past
+       the last item), ``memory_slow_stalls``
+   * - Method
+     - ``digits_*``, ``scalars_*``, ``build_*``, ``perf_counters``
+   * - Performance
+     - ``perf/*``, which report figures and check none against a target
+
+Readings of the specification
+-----------------------------
+
+Where the specification leaves a choice, the cases take the reading below.
+
+- An abort that meets the result write outstanding may end ABORTED or
+  DONE. The outcome table makes the result undefined after such an abort,
+  and the abort section lets a job that was already ending keep its own
+  status. ``abort_result_write`` accepts either, and compares the result
+  only for DONE.
+- A job whose status write failed has not completed, so
+  ``IRQ_STATUS.JOB_DONE`` is not asked of it. The queue-error cases give
+  their jobs the IRQ bit clear to stay out of this question.
+- ``PERF_ACC_ADDS`` is compared exactly only while every job since the
+  last clear ended with DONE. An aborted or failed job adds an unknown
+  part of its count.
+- The ports must be low in every cycle that ``i_rst_n`` is low, the first
+  one included, as in the NTT engine's testbench.
+- A register write that is ignored (ring registers while enabled or busy,
+  ``RING_HEAD`` not below ``RING_SIZE``) completes without ``PSLVERR``,
+  because only unmapped offsets are given one.
+
+Not tested
+----------
+
+- ``PERF_CYCLES`` and ``PERF_ACC_CYCLES`` are checked only to be nonzero
+  after a job, and ``PERF_RETRIES`` is only shown. Their exact values
+  depend on the block's timing.
+- A write to ``IRQ_STATUS`` in the same cycle as the block sets the bit,
+  and a ``PERF_CTRL`` clear in the same cycle as an increment, cannot be
+  placed by the script and are not aimed at.
+- Wrap-around of the performance counters.
+- N above a few thousand, and N = 2^26.
+- A job with both a failing burst and a non-canonical item, whose outcome
+  is free.
+- Descriptors changed while the block owns them, and overlapping data,
+  whose results are undefined.
+- The adder utilization target at N = 2^16, which ``make test-msm-perf``
+  does not run.
