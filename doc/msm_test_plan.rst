@@ -125,7 +125,8 @@ to the script's folder.
    * - ``counter OFF VALUE``, ``countermin OFF VALUE``, ``show64 OFF LABEL``
      - 64-bit counter read as HI, LO, HI, compared or shown
    * - ``stallcheck MIN``
-     - stall counters against the testbench's counts, with the bus idle
+     - stall counters against the testbench's counts, with the bus idle,
+       and at least ``MIN`` AR stalls
    * - ``rate LABEL OFF OFF``, ``jobcycles LABEL``
      - ratio of two counters, cycles of the last job from its descriptor
        fetch to its status write response
@@ -402,14 +403,19 @@ Where the specification leaves a choice, the cases take the reading below.
   and the abort section lets a job that was already ending keep its own
   status. ``abort_result_write`` accepts either, and compares the result
   only for DONE.
-- A job whose status write failed has not completed, so
-  ``IRQ_STATUS.JOB_DONE`` is not asked of it. The queue-error cases give
-  their jobs the IRQ bit clear to stay out of this question.
 - ``PERF_ACC_ADDS`` is compared exactly only while every job since the
   last clear ended with DONE. An aborted or failed job adds an unknown
   part of its count.
 - The ports must be low in every cycle that ``i_rst_n`` is low, the first
   one included, as in the NTT engine's testbench.
+- A write to ``RING_HEAD`` or ``RING_SIZE`` with reserved bits set writes
+  its field, and the field alone is compared with ``RING_SIZE``, because
+  writes to reserved bits are ignored.
+- ``STATUS.BUSY`` is clear after a descriptor fetch fails, since no job is
+  in flight then.
+- Whether a job whose status write failed sets ``IRQ_STATUS.JOB_DONE`` or
+  ``JOB_ERROR`` is left open, so those bits are masked right after such a
+  queue error.
 - A register write that is ignored (ring registers while enabled or busy,
   ``RING_HEAD`` not below ``RING_SIZE``) completes without ``PSLVERR``,
   because only unmapped offsets are given one.

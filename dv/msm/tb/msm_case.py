@@ -770,7 +770,7 @@ class Generator:
         self.apbw(CTRL, 2)
         self.enable = 0
         self.emit("idle", 200)
-        self.emit("statwait", self.status_writes, 1)
+        self.emit("statcount", self.status_writes)
         self.check_registers()
 
     def program_ring(self, ring):
@@ -819,9 +819,9 @@ class Generator:
         self.apbr(RING_BASE_HI, 0xA5A5A5A5)
         self.apbw(RING_SIZE, 0xFFFF0010)
         self.apbr(RING_SIZE, 0x10)
+        self.comment("reserved bits of a head write are ignored, so 3 is written")
         self.apbw(RING_HEAD, 0xFFFF0003)
-        self.comment("a head with bits above 15 is not below RING_SIZE")
-        self.apbr(RING_HEAD, 0)
+        self.apbr(RING_HEAD, 3)
         self.apbw(RING_HEAD, 0xF)
         self.apbr(RING_HEAD, 0xF)
         self.apbw(RING_HEAD, 0x10)
@@ -922,7 +922,12 @@ class Generator:
         for offset in (CTRL, STATUS, RING_HEAD, RING_TAIL, QERR_INFO, QERR_ADDR_LO, QERR_ADDR_HI,
                        LAST_STATUS, LAST_INDEX, PERF_JOBS):
             self.apbr(offset, values[offset])
-        self.check_interrupt()
+        if kind == "status":
+            # whether a job whose status write failed sets JOB_DONE or JOB_ERROR is left open
+            self.apbr(IRQ_STATUS, QUEUE_ERROR, QUEUE_ERROR)
+            self.emit("irq", 1 if self.irq_enable & QUEUE_ERROR else 0, 0)
+        else:
+            self.check_interrupt()
         if kind == "status" and job.code == DONE:
             self.emit("point", "%x" % job.result_addr, job.expect_file)
         self.emit("errclear")

@@ -534,10 +534,10 @@ module tb_msm_top #(
                              seen[channel]));
     end
 
-    // the memory stalls AR, AW and W, so a run too short to stall them tests nothing
+    // A job makes only a few writes, so only AR is sure to see stalls, and a run too short to
+    // stall it tests nothing.
     foreach (expected[channel]) begin
-      if (min_stalls > 0 && (channel == STALL_AR || channel == STALL_AW || channel == STALL_W))
-      begin
+      if (min_stalls > 0 && channel == STALL_AR) begin
         if (expected[channel] >= min_stalls) pass_check();
         else
           fail_check($sformatf("stallcheck: %0d %s stalls since the clear, at least %0d needed",
