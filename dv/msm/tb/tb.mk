@@ -3,25 +3,29 @@
 MSM_CASES := dv/msm/tests/cases
 MSM_TOP_CASES ?=
 MSM_VERILATOR_CASES ?= n17_odd registers bad_desc_scalars_32 read_error_points_slverr abort_during
+MSM_PERF_TIMEOUT ?= 7200
 MSM_TOP_RUN = $(PYTHON) dv/run_top.py --gen "$(PYTHON) dv/msm/tb/msm_case.py {case} {out}" \
-  --known dv/msm/known_failures.txt --seed $(SEED) --timeout $(CASE_TIMEOUT)
+  --known dv/msm/known_failures.txt --seed $(SEED)
 
 .PHONY: test-msm-top test-msm-top-384 test-msm-perf test-msm-top-verilator
 
 test-msm-top:
-	$(MSM_TOP_RUN) --cases $(MSM_CASES) --out $(BUILD)/msm-top --jobs $(TOP_JOBS) \
+	$(MSM_TOP_RUN) --cases $(MSM_CASES) --out $(BUILD)/msm-top --jobs $(TOP_JOBS) --timeout $(CASE_TIMEOUT) \
 	  --run "$(MSM_TOP_SIM_RUN)" $(if $(MSM_TOP_CASES),--only $(MSM_TOP_CASES))
 
 test-msm-top-384:
 	$(MSM_TOP_RUN) --cases $(MSM_CASES)/w384 --out $(BUILD)/msm-top-384 --jobs $(TOP_JOBS) \
+	  --timeout $(MSM_PERF_TIMEOUT) \
 	  --run "$(MSM_TOP_SIM_RUN)" $(if $(MSM_TOP_CASES),--only $(MSM_TOP_CASES))
 
 test-msm-perf:
 	$(MSM_TOP_RUN) --cases $(MSM_CASES)/perf --out $(BUILD)/msm-perf --jobs $(TOP_JOBS) \
+	  --timeout $(MSM_PERF_TIMEOUT) \
 	  --run "$(MSM_TOP_SIM_RUN)"
 
 test-msm-top-verilator:
 	$(MSM_TOP_RUN) --cases $(MSM_CASES) --out $(BUILD)/msm-top-verilator --jobs $(TOP_JOBS) \
+	  --timeout $(CASE_TIMEOUT) \
 	  --build "$(MSM_TOP_VLT_BUILD)" --run "$(MSM_TOP_VLT_RUN)" --only $(MSM_VERILATOR_CASES)
 
 MSM_TOP_TESTS += test-msm-top
