@@ -293,10 +293,11 @@ package bnt_pkg;
 
   localparam int unsigned MUL_TREE_LEVELS_PER_STAGE = 4;
   localparam int unsigned MUL_ADD_W = 64;
-  // cut the karatsuba half sums and the leaf products into chunks of at most this many bits.
+  // cut the leaf operand and leaf product adds into chunks of at most this many bits.
   // synthesis builds adds that nearly fit a stage as ripple chains.
   localparam int unsigned MUL_LEAF_ADD_W = 48;
   localparam int unsigned MUL_SPLIT_LEVELS = 3;
+  localparam int unsigned MUL_DIGITS = 1 << MUL_SPLIT_LEVELS;
   localparam int unsigned MUL_LEAVES = 27;
   localparam int unsigned MUL_TERMS = 8;
   localparam int unsigned MUL_PRODUCT_ROWS = 125;
@@ -425,6 +426,19 @@ package bnt_pkg;
     return d % 3;
   endfunction
 
+  // digit j of an operand enters a leaf when every level takes the half sum or the half that
+  // holds it, bit 2 - level of j
+  function automatic bit mul_leaf_selects(input int unsigned leaf, input int unsigned digit);
+    int unsigned choice;
+    bit take;
+    take = 1'b1;
+    for (int level = 0; level < 3; level++) begin
+      choice = mul_leaf_digit(leaf, level);
+      if (choice != 2 && choice != ((digit >> (2 - level)) & 1)) take = 1'b0;
+    end
+    return take;
+  endfunction
+
   function automatic bit mul_term_valid(input int unsigned leaf, input int unsigned term);
     bit ok;
     ok = 1'b1;
@@ -528,15 +542,11 @@ package bnt_pkg;
     return k & ~({MUL_DOUBLE_W{1'b1}} << (width + round + 1));
   endfunction
 
-  // the half sum of split level l is width / 2^(l+1) + l bits wide
   function automatic int unsigned mul_product_latency(input int unsigned width);
     int unsigned split;
     int unsigned leaf;
     int unsigned merge;
-    split = 0;
-    for (int level = 0; level < MUL_SPLIT_LEVELS; level++) begin
-      split += mul_add_stages((width >> (level + 1)) + level, MUL_LEAF_ADD_W);
-    end
+    split = mul_tree_stages(MUL_DIGITS) + mul_add_stages(mul_leaf_w(width), MUL_LEAF_ADD_W);
     leaf = mul_tree_stages(mul_leaf_w(width)) +
         mul_add_stages(2 * mul_leaf_w(width), MUL_LEAF_ADD_W);
     merge = mul_tree_stages(MUL_PRODUCT_ROWS + 1) + mul_add_stages(width);

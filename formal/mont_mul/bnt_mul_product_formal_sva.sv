@@ -3,9 +3,9 @@ module bnt_mul_product_formal_sva
 #(
     parameter int unsigned FIELD_W = 16,
     parameter int unsigned LEAF_W = 5,
-    parameter int unsigned SPLIT_LATENCY = 3,
+    parameter int unsigned SPLIT_LATENCY = 2,
     parameter int unsigned ADD_LATENCY = 1,
-    parameter int unsigned PRODUCT_LATENCY = 9
+    parameter int unsigned PRODUCT_LATENCY = 8
 ) (
     input logic                                 i_clk,
     input logic [           7:0]                i_steps,

@@ -11,9 +11,10 @@ module bnt_mul_product_formal
   localparam int unsigned HALF_0 = 8;
   localparam int unsigned HALF_1 = 4;
   localparam int unsigned HALF_2 = 2;
+  localparam int unsigned DIGIT_W = 2;
   localparam int unsigned LEAF_W = 5;
   localparam int unsigned LEAF_PRODUCT_W = 2 * LEAF_W;
-  localparam int unsigned SPLIT_LATENCY = 3;
+  localparam int unsigned SPLIT_LATENCY = 2;
   localparam int unsigned LEAF_LATENCY = 2;
   localparam int unsigned TREE_LATENCY = 3;
   localparam int unsigned ADD_LATENCY = 1;
@@ -56,29 +57,31 @@ module bnt_mul_product_formal
 
   // the proof cuts the leaf and tree outputs, so leaf_product, sum and carry are free there
   // and what follows must hold for any of their values, while simulation runs the real ones
-  assign x_leaf = u_dut.x_2;
-  assign y_leaf = u_dut.y_2;
+  assign x_leaf = u_dut.leaf_x;
+  assign y_leaf = u_dut.leaf_y;
   assign leaf_product = u_dut.leaf_product;
   assign rows = u_dut.rows;
   assign tree_total = u_dut.sum + u_dut.carry;
 
-  // low half, high half and half sum at each level, leaf index 9 * d0 + 3 * d1 + d2
+  // low half, high half and half sum at each level, leaf index 9 * d0 + 3 * d1 + d2. a half
+  // sum is kept as the sum of its halves' digits, so a leaf sums the 2-bit digits of the value
+  // whose index bits 2, 1 and 0 match d0, d1 and d2, where a half sum matches both.
   function automatic operands_t split(input logic [FIELD_W-1:0] value);
-    logic [2:0][HALF_0:0] level_0;
-    logic [8:0][HALF_1+1:0] level_1;
     operands_t leaf;
-    level_0[0] = (HALF_0 + 1)'(value[HALF_0-1:0]);
-    level_0[1] = (HALF_0 + 1)'(value[FIELD_W-1:HALF_0]);
-    level_0[2] = level_0[0] + level_0[1];
-    for (int i = 0; i < 3; i++) begin
-      level_1[3*i]   = (HALF_1 + 2)'(level_0[i][HALF_1-1:0]);
-      level_1[3*i+1] = (HALF_1 + 2)'(level_0[i][HALF_0:HALF_1]);
-      level_1[3*i+2] = level_1[3*i] + level_1[3*i+1];
-    end
-    for (int i = 0; i < 9; i++) begin
-      leaf[3*i]   = LEAF_W'(level_1[i][HALF_2-1:0]);
-      leaf[3*i+1] = LEAF_W'(level_1[i][HALF_1+1:HALF_2]);
-      leaf[3*i+2] = leaf[3*i] + leaf[3*i+1];
+    int unsigned choice[3];
+    bit take;
+    for (int l = 0; l < MUL_LEAVES; l++) begin
+      choice[0] = l / 9;
+      choice[1] = (l / 3) % 3;
+      choice[2] = l % 3;
+      leaf[l] = '0;
+      for (int digit = 0; digit < 8; digit++) begin
+        take = 1'b1;
+        for (int level = 0; level < 3; level++) begin
+          if (choice[level] != 2 && choice[level] != ((digit >> (2 - level)) & 1)) take = 1'b0;
+        end
+        if (take) leaf[l] += LEAF_W'(value[DIGIT_W*digit+:DIGIT_W]);
+      end
     end
     return leaf;
   endfunction

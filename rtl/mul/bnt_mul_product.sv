@@ -11,22 +11,13 @@ module bnt_mul_product
 );
 
   localparam int unsigned PRODUCT_W = 2 * FIELD_W;
-  localparam int unsigned HALF_0 = FIELD_W / 2;
-  localparam int unsigned HALF_1 = FIELD_W / 4;
-  localparam int unsigned HALF_2 = FIELD_W / 8;
-  localparam int unsigned SPLIT_0_W = FIELD_W - HALF_0 + 1;
-  localparam int unsigned SPLIT_1_W = SPLIT_0_W - HALF_1 + 1;
   localparam int unsigned LEAF_W = mul_leaf_w(FIELD_W);
   localparam int unsigned LEAF_PRODUCT_W = 2 * LEAF_W;
   localparam int unsigned ROWS = MUL_PRODUCT_ROWS + 1;
   localparam logic [MUL_DOUBLE_W-1:0] ROW_CONST = mul_product_const(FIELD_W);
 
-  logic [2:0][SPLIT_0_W-1:0] x_0;
-  logic [2:0][SPLIT_0_W-1:0] y_0;
-  logic [8:0][SPLIT_1_W-1:0] x_1;
-  logic [8:0][SPLIT_1_W-1:0] y_1;
-  logic [MUL_LEAVES-1:0][LEAF_W-1:0] x_2;
-  logic [MUL_LEAVES-1:0][LEAF_W-1:0] y_2;
+  logic [MUL_LEAVES-1:0][LEAF_W-1:0] leaf_x;
+  logic [MUL_LEAVES-1:0][LEAF_W-1:0] leaf_y;
   logic [MUL_LEAVES-1:0][LEAF_PRODUCT_W-1:0] leaf_product;
   logic [ROWS-1:0][PRODUCT_W-1:0] rows;
   logic [PRODUCT_W-1:0] sum;
@@ -36,41 +27,15 @@ module bnt_mul_product
   logic lo_carry;
   logic unused_carry;
 
-  // karatsuba operand splits
+  // karatsuba leaf operands
   bnt_mul_split #(
-      .PAIRS(1),
-      .IN_W (FIELD_W),
-      .HALF (HALF_0)
-  ) u_split_0 (
+      .FIELD_W(FIELD_W)
+  ) u_split (
       .i_clk(i_clk),
-      .i_x  (i_a),
-      .i_y  (i_b),
-      .o_x  (x_0),
-      .o_y  (y_0)
-  );
-
-  bnt_mul_split #(
-      .PAIRS(3),
-      .IN_W (SPLIT_0_W),
-      .HALF (HALF_1)
-  ) u_split_1 (
-      .i_clk(i_clk),
-      .i_x  (x_0),
-      .i_y  (y_0),
-      .o_x  (x_1),
-      .o_y  (y_1)
-  );
-
-  bnt_mul_split #(
-      .PAIRS(9),
-      .IN_W (SPLIT_1_W),
-      .HALF (HALF_2)
-  ) u_split_2 (
-      .i_clk(i_clk),
-      .i_x  (x_1),
-      .i_y  (y_1),
-      .o_x  (x_2),
-      .o_y  (y_2)
+      .i_a  (i_a),
+      .i_b  (i_b),
+      .o_x  (leaf_x),
+      .o_y  (leaf_y)
   );
 
   for (genvar leaf = 0; leaf < MUL_LEAVES; leaf++) begin : g_leaf
@@ -78,8 +43,8 @@ module bnt_mul_product
         .OP_W(LEAF_W)
     ) u_leaf (
         .i_clk    (i_clk),
-        .i_x      (x_2[leaf]),
-        .i_y      (y_2[leaf]),
+        .i_x      (leaf_x[leaf]),
+        .i_y      (leaf_y[leaf]),
         .o_product(leaf_product[leaf])
     );
   end

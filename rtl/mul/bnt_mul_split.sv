@@ -1,71 +1,89 @@
 module bnt_mul_split
   import bnt_pkg::*;
 #(
-    parameter int unsigned PAIRS  = 1,
-    parameter int unsigned IN_W   = 16,
-    parameter int unsigned HALF   = 8,
-    parameter int unsigned OUT_W  = IN_W - HALF + 1,
-    parameter int unsigned STAGES = mul_add_stages(IN_W - HALF, MUL_LEAF_ADD_W)
+    parameter int unsigned FIELD_W = 256,
+    parameter int unsigned LEAF_W  = mul_leaf_w(FIELD_W)
 ) (
-    input  logic                          i_clk,
-    input  logic [  PAIRS-1:0][ IN_W-1:0] i_x,
-    input  logic [  PAIRS-1:0][ IN_W-1:0] i_y,
-    output logic [3*PAIRS-1:0][OUT_W-1:0] o_x,
-    output logic [3*PAIRS-1:0][OUT_W-1:0] o_y
+    input  logic                              i_clk,
+    input  logic [   FIELD_W-1:0]             i_a,
+    input  logic [   FIELD_W-1:0]             i_b,
+    output logic [MUL_LEAVES-1:0][LEAF_W-1:0] o_x,
+    output logic [MUL_LEAVES-1:0][LEAF_W-1:0] o_y
 );
 
-  localparam int unsigned HIGH_W = IN_W - HALF;
+  localparam int unsigned DIGIT_W = FIELD_W / MUL_DIGITS;
+  localparam int unsigned ADD_STAGES = mul_add_stages(LEAF_W, MUL_LEAF_ADD_W);
 
-  if (HALF > HIGH_W || OUT_W != HIGH_W + 1) begin : g_width_check
-    $error("bnt_mul_split needs HALF <= IN_W - HALF and OUT_W = IN_W - HALF + 1");
-  end
+  logic [MUL_DIGITS-1:0][DIGIT_W-1:0] a_digits;
+  logic [MUL_DIGITS-1:0][DIGIT_W-1:0] b_digits;
 
-  // low half, high half, half sum
-  for (genvar pair = 0; pair < PAIRS; pair++) begin : g_pair
-    logic [1:0][OUT_W-1:0] x_halves;
-    logic [1:0][OUT_W-1:0] y_halves;
+  assign a_digits = i_a;
+  assign b_digits = i_b;
 
-    bnt_mul_delay #(
-        .WIDTH(4 * OUT_W),
-        .DEPTH(STAGES)
-    ) u_halves (
-        .i_clk(i_clk),
-        .i_data({
-          OUT_W'(i_x[pair][IN_W-1:HALF]),
-          OUT_W'(i_x[pair][HALF-1:0]),
-          OUT_W'(i_y[pair][IN_W-1:HALF]),
-          OUT_W'(i_y[pair][HALF-1:0])
-        }),
-        .o_data({x_halves, y_halves})
+  // Half sums are kept as sums of digits, so a leaf operand is one add of the digits that its
+  // three levels select. The other rows are zero to give every leaf the same latency.
+  for (genvar leaf = 0; leaf < MUL_LEAVES; leaf++) begin : g_leaf
+    logic [MUL_DIGITS-1:0][LEAF_W-1:0] x_rows;
+    logic [MUL_DIGITS-1:0][LEAF_W-1:0] y_rows;
+    logic [LEAF_W-1:0] x_sum;
+    logic [LEAF_W-1:0] x_carry;
+    logic [LEAF_W-1:0] y_sum;
+    logic [LEAF_W-1:0] y_carry;
+    logic unused_x_carry;
+    logic unused_y_carry;
+
+    for (genvar digit = 0; digit < MUL_DIGITS; digit++) begin : g_digit
+      if (mul_leaf_selects(leaf, digit)) begin : g_take
+        assign x_rows[digit] = LEAF_W'(a_digits[digit]);
+        assign y_rows[digit] = LEAF_W'(b_digits[digit]);
+      end else begin : g_skip
+        assign x_rows[digit] = '0;
+        assign y_rows[digit] = '0;
+      end
+    end
+
+    bnt_mul_tree #(
+        .ROWS (MUL_DIGITS),
+        .WIDTH(LEAF_W)
+    ) u_x_tree (
+        .i_clk  (i_clk),
+        .i_rows (x_rows),
+        .o_sum  (x_sum),
+        .o_carry(x_carry)
     );
 
-    assign o_x[3*pair]   = x_halves[0];
-    assign o_x[3*pair+1] = x_halves[1];
-    assign o_y[3*pair]   = y_halves[0];
-    assign o_y[3*pair+1] = y_halves[1];
-
-    bnt_mul_adder #(
-        .WIDTH (HIGH_W),
-        .STAGES(STAGES)
-    ) u_x_sum (
+    bnt_mul_tree #(
+        .ROWS (MUL_DIGITS),
+        .WIDTH(LEAF_W)
+    ) u_y_tree (
         .i_clk  (i_clk),
-        .i_a    (HIGH_W'(i_x[pair][HALF-1:0])),
-        .i_b    (i_x[pair][IN_W-1:HALF]),
-        .i_carry(1'b0),
-        .o_sum  (o_x[3*pair+2][HIGH_W-1:0]),
-        .o_carry(o_x[3*pair+2][HIGH_W])
+        .i_rows (y_rows),
+        .o_sum  (y_sum),
+        .o_carry(y_carry)
     );
 
     bnt_mul_adder #(
-        .WIDTH (HIGH_W),
-        .STAGES(STAGES)
-    ) u_y_sum (
+        .WIDTH (LEAF_W),
+        .STAGES(ADD_STAGES)
+    ) u_x_adder (
         .i_clk  (i_clk),
-        .i_a    (HIGH_W'(i_y[pair][HALF-1:0])),
-        .i_b    (i_y[pair][IN_W-1:HALF]),
+        .i_a    (x_sum),
+        .i_b    (x_carry),
         .i_carry(1'b0),
-        .o_sum  (o_y[3*pair+2][HIGH_W-1:0]),
-        .o_carry(o_y[3*pair+2][HIGH_W])
+        .o_sum  (o_x[leaf]),
+        .o_carry(unused_x_carry)
+    );
+
+    bnt_mul_adder #(
+        .WIDTH (LEAF_W),
+        .STAGES(ADD_STAGES)
+    ) u_y_adder (
+        .i_clk  (i_clk),
+        .i_a    (y_sum),
+        .i_b    (y_carry),
+        .i_carry(1'b0),
+        .o_sum  (o_y[leaf]),
+        .o_carry(unused_y_carry)
     );
   end
 
