@@ -25,6 +25,16 @@ MUL_MODULUS_16 := 0x3001
 MUL_MODULUS_32 := 0x7f000001
 MUL_MODULUS_64 := 0x7ffffff900000001
 MUL_MODULUS_256 := 0x73eda753299d7d483339d80809a1d80553bda402fffe5bfeffffffff00000001
+# multiplier builds of the MSM engine, its base field and its 62-bit test prime, at the MSM
+# engine's multiplier latency
+MUL_MSM_BUILDS := 384 64q
+MUL_MODULUS_384 := 0x1a0111ea397fe69a4b1ba7b6434bacd764774b84f38512bf6730d2a0f6b0f6241eabfffeb153ffffb9feffffffffaaab
+MUL_MODULUS_64q := 0x3fffffffffffffc7
+MUL_WIDTH_64q := 64
+MUL_LATENCY_384 := 40
+MUL_LATENCY_64q := 40
+MUL_384_GENERICS := -GFIELD_W=384 "-GMODULUS=384'h$(subst 0x,,$(MUL_MODULUS_384))" \
+  -GLATENCY=$(MUL_LATENCY_384)
 MUL_FILES := rtl/bnt_pkg.sv -F rtl/mont_mul.f dv/mul/bnt_mont_mul_tb.sv
 LANE_FILES := rtl/bnt_pkg.sv -F rtl/mont_mul.f -F rtl/datapath.f dv/lane/tb_lane.sv
 
@@ -55,7 +65,7 @@ ASAP7_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 REQUIRED_TOOLS := $(SIM_TOOL) $(SYNTH_TOOL) $(VERILATOR) $(SLANG) $(VERIBLE_FORMAT) $(PYTHON) $(CC)
 
 .PHONY: all check check-tools lint lint-format format elab test test-model test-units test-mul test-top test-verilator \
-  test-macros test-agen-macros test-release synth synth-mul synth-lane synth-reduced equiv gls \
+  test-macros test-agen-macros test-release synth synth-mul synth-mul-384 synth-lane synth-reduced equiv gls \
   gls-synth mutants mutants-seek clean
 
 all: lint elab test
@@ -78,7 +88,7 @@ check-tools:
 	done
 
 # lint
-lint: $(addprefix lint-,$(CONFIGS)) lint-header lint-format
+lint: $(addprefix lint-,$(CONFIGS)) lint-mul-384 lint-header lint-format
 
 # formatting of the RTL, with the formatter's options in one file
 VERIBLE_FORMAT ?= verible-verilog-format
@@ -98,6 +108,13 @@ lint-%:
 	$(LINT_VERILATOR) dv/lint/bnt_top.vlt -F rtl/bnt.f $($*_PARAMS)
 	$(LINT_SLANG) -F dv/lint/slang.f -F rtl/bnt.f $($*_PARAMS)
 
+# the multiplier alone at the MSM engine's width
+lint-mul-384:
+	$(LINT_VERILATOR_UNIT) --top-module bnt_mont_mul dv/lint/bnt_top.vlt rtl/bnt_pkg.sv \
+	  -F rtl/mont_mul.f $(MUL_384_GENERICS)
+	$(LINT_SLANG_UNIT) --top bnt_mont_mul -F dv/lint/slang.f rtl/bnt_pkg.sv -F rtl/mont_mul.f \
+	  $(MUL_384_GENERICS)
+
 elab: ELAB_MACROS := dv/lint/macro_ports.sv
 elab:
 	$(ELAB_LINT) -F rtl/bnt.f
@@ -111,13 +128,15 @@ test-model:
 test-units: test-mul test-lane test-twiddle test-agen test-dma test-reversal test-macros \
   test-agen-macros
 
-test-mul: $(addprefix test-mul-,$(MUL_WIDTHS))
+test-mul: $(addprefix test-mul-,$(MUL_WIDTHS) $(MUL_MSM_BUILDS))
 
 test-mul-%:
 	mkdir -p $(BUILD)/mul/$*
-	$(PYTHON) dv/mul/mul_vectors.py $(BUILD)/mul/$* --width $* --modulus $(MUL_MODULUS_$*) --seed $(SEED)
+	$(PYTHON) dv/mul/mul_vectors.py $(BUILD)/mul/$* --width $(or $(MUL_WIDTH_$*),$*) \
+	  --modulus $(MUL_MODULUS_$*) --seed $(SEED)
 	$(call SIM_RUN,bnt_mont_mul_tb,bnt_mont_mul,$(SEED)) $(MUL_FILES) \
-	  -GFIELD_W=$* "-GMODULUS=256'h$(subst 0x,,$(MUL_MODULUS_$*))" +VECTORS=$(BUILD)/mul/$* \
+	  -GFIELD_W=$(or $(MUL_WIDTH_$*),$*) "-GMODULUS=384'h$(subst 0x,,$(MUL_MODULUS_$*))" \
+	  $(if $(MUL_LATENCY_$*),-GLATENCY=$(MUL_LATENCY_$*)) +VECTORS=$(BUILD)/mul/$* \
 	  > $(BUILD)/mul/$*/sim.log 2>&1 || (tail -20 $(BUILD)/mul/$*/sim.log; false)
 	grep -E '^mont_mul: [1-9][0-9]* passed, 0 failed$$' $(BUILD)/mul/$*/sim.log
 
@@ -268,20 +287,26 @@ synth-mul: export SYNTH_TOP := bnt_mont_mul
 synth-mul: export SYNTH_FILES := $(BUILD)/synth/mont_mul.f
 synth-mul: export SYNTH_SDC := syn/bnt_mont_mul.sdc
 synth-mul: export SYNTH_OUT := $(BUILD)/synth/bnt_mont_mul
+synth-mul-384: export SYNTH_TOP := bnt_mont_mul
+synth-mul-384: export SYNTH_FILES := $(BUILD)/synth/mont_mul.f
+synth-mul-384: export SYNTH_SDC := syn/bnt_mont_mul.sdc
+synth-mul-384: export SYNTH_OUT := $(BUILD)/synth/bnt_mont_mul_384
+synth-mul-384: export SYNTH_PARAMS := FIELD_W=384 MODULUS=384'h$(subst 0x,,$(MUL_MODULUS_384)) \
+  LATENCY=$(MUL_LATENCY_384)
 synth-lane: export SYNTH_TOP := bnt_lane
 synth-lane: export SYNTH_FILES := $(BUILD)/synth/lane.f
 synth-lane: export SYNTH_SDC := syn/bnt_lane.sdc
 synth-lane: export SYNTH_OUT := $(BUILD)/synth/bnt_lane
-synth synth-mul synth-lane: export SYNTH_LIBS := $(ASAP7_SLOW_LIBS)
-synth synth-mul synth-lane: export SYNTH_MACRO_LIBS := $(ASAP7_MACRO_LIBS)
-synth synth-mul synth-lane: export SYNTH_DONT_USE := $(ASAP7_DONT_USE)
-synth synth-mul synth-lane: export SYNTH_THREADS := $(JOBS)
+synth synth-mul synth-mul-384 synth-lane: export SYNTH_LIBS := $(ASAP7_SLOW_LIBS)
+synth synth-mul synth-mul-384 synth-lane: export SYNTH_MACRO_LIBS := $(ASAP7_MACRO_LIBS)
+synth synth-mul synth-mul-384 synth-lane: export SYNTH_DONT_USE := $(ASAP7_DONT_USE)
+synth synth-mul synth-mul-384 synth-lane: export SYNTH_THREADS := $(JOBS)
 
 synth:
 	mkdir -p $(SYNTH_OUT)
 	$(SYNTH) 2>&1 | tee $(SYNTH_OUT)/synth.log; exit $${PIPESTATUS[0]}
 
-synth-mul:
+synth-mul synth-mul-384:
 	mkdir -p $(SYNTH_OUT)
 	printf '%s\n' '$(CURDIR)/rtl/bnt_pkg.sv' '-F $(CURDIR)/rtl/mont_mul.f' > $(SYNTH_FILES)
 	$(SYNTH) 2>&1 | tee $(SYNTH_OUT)/synth.log; exit $${PIPESTATUS[0]}

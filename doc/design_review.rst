@@ -35,8 +35,9 @@ First review
      - The top columns of the low half of A·B go into the same tree as the
        low rows of Mb·P, and the carry is taken as a ceiling with a
        rounding constant. There is no separate nonzero test of the low half.
-     - ``make test-mul`` (those operands and random pairs at 16, 32, 64 and
-       256 bits), ``mont_edge_w16``, ``mont_edge_w64``, ``mont_edge_w256``
+     - ``make test-mul`` (those operands and random pairs at 16, 32, 64,
+       256 and 384 bits and with the 62-bit MSM test prime),
+       ``mont_edge_w16``, ``mont_edge_w64``, ``mont_edge_w256``
    * - R2
      - In back-to-back resident jobs of different layouts or sizes, the
        next job's load overwrote the previous result before it was stored.

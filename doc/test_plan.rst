@@ -18,6 +18,18 @@ DMA, bit-reversal pass and register-file macro models also have unit
 testbenches (``make test-units``), which are not part of the coverage
 figures below.
 
+The multiplier testbench compares every product with the Python model of
+``dv/mul/mul_vectors.py`` and checks the latency of each one. It runs the
+NTT engine's builds at 16, 32, 64 and 256 bits with ``LATENCY`` 34, and the
+MSM engine's builds at 384 bits with the BLS12-381 base field prime and at
+64 bits with the test prime 0x3fffffffffffffc7, both with ``LATENCY`` 40
+(``make test-mul-384`` and ``make test-mul-64q``). Each build takes the
+operands 0, 1 and p-1 in all nine pairs, one product each whose sum before
+the subtraction is p+1, p+2, p+3, p-1, p-2 and p-3, the 8 pairs of fewest and
+the 8 of most carry from the dropped columns out of 2,000 random ones, and
+3,000 random pairs with and without bubbles. It ends with a reset while
+the pipeline is full and a product in the first cycle after it.
+
 Seven four-step cases of the full build take over 100 s of CPU each
 (``fs_full_2p13``, ``fs_full_2p16``, ``fs_coset_full_2p13``,
 ``fs_l0_full_2p13``, ``fs_sweep_o8_w256_l4``, ``fs_sweep_o12_w256_l4`` and

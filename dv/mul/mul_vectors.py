@@ -10,6 +10,7 @@ BLS_P = 0x73EDA753299D7D483339D80809A1D80553BDA402FFFE5BFEFFFFFFFF00000001
 SMALL_PRIMES = (2, 3, 5, 7, 11, 13, 17, 19, 23, 29, 31, 37, 41, 43, 47, 53, 59, 61, 67, 71)
 
 ROUND_MIN_K = 8
+MAX_WIDTH = 384
 GAP_W = 8
 
 
@@ -118,7 +119,7 @@ def boundary_pairs(p, width, rng, targets, tries):
                 found.append((a, b))
                 break
         else:
-            print(f"note: no pair reaches {target - p:+d} around P", file=sys.stderr)
+            sys.exit(f"no pair of {tries} tries reaches {target - p:+d} around the modulus")
     return found
 
 
@@ -182,8 +183,8 @@ def main():
 
     p = args.modulus
     width = args.width
-    if width % 8 or not 16 <= width <= 256:
-        sys.exit(f"width {width} is not a multiple of 8 between 16 and 256")
+    if width % 8 or not 16 <= width <= MAX_WIDTH:
+        sys.exit(f"width {width} is not a multiple of 8 between 16 and {MAX_WIDTH}")
     if p % 2 == 0 or not p < 1 << (width - 1):
         sys.exit(f"modulus {p:#x} must be odd and below 2^{width - 1}")
     if not is_probable_prime(p):
@@ -196,7 +197,7 @@ def main():
         reduction_terms(a, b, p, width)
 
     os.makedirs(args.outdir, exist_ok=True)
-    digits = 64
+    digits = MAX_WIDTH // 4
     write_hex(os.path.join(args.outdir, "a.hex"), [a for a, _ in pairs], digits)
     write_hex(os.path.join(args.outdir, "b.hex"), [b for _, b in pairs], digits)
     write_hex(os.path.join(args.outdir, "c.hex"), [expected(a, b, p, width) for a, b in pairs], digits)
