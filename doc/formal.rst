@@ -165,7 +165,8 @@ the net or assumes exactly what that proof shows.
    * - ``mul.adder``
      - ``bnt_mul_adder`` through its ports, ``WIDTH`` and ``STAGES`` of
        4 and 1, 5 and 1, 8 and 1, 10 and 1, 16 and 1, 25 and 1, 34 and 1,
-       65 and 2, 70 and 2, 128 and 3, 256 and 4
+       35 and 1, 51 and 2, 65 and 2, 70 and 2, 102 and 3, 128 and 3, 256
+       and 4, 265 and 5
      - none
      - the outputs equal the plain sum of the inputs ``STAGES`` cycles
        earlier
@@ -191,7 +192,7 @@ the net or assumes exactly what that proof shows.
      - ``bnt_mul_product``, ``FIELD_W`` 16
      - leaf products, tree outputs (``sum``, ``carry``)
      - the leaf operands are the Karatsuba digit sums of ``i_a`` and ``i_b``
-       3 cycles earlier, the rows of each leaf add up to the merge of that
+       2 cycles earlier, the rows of each leaf add up to the merge of that
        leaf alone plus the constant left by its complemented rows, the
        constant row cancels those constants, ``o_product_lo`` is the low
        half of ``sum + carry`` one cycle earlier and ``o_product_hi`` the
@@ -216,8 +217,8 @@ the net or assumes exactly what that proof shows.
    * - ``mul.full``
      - ``bnt_mont_mul``, ``FIELD_W`` 16
      - ``product_lo``, ``product_hi``
-     - With ``product_lo`` assumed to be the low half of ``a_r * b_r`` 9
-       cycles earlier and ``product_hi`` the high half 10 cycles earlier,
+     - With ``product_lo`` assumed to be the low half of ``a_r * b_r`` 8
+       cycles earlier and ``product_hi`` the high half 9 cycles earlier,
        ``o_c < MODULUS``, ``o_c * 2^16`` equals a·b + Mb·P or that less
        P·2^16, and ``o_valid`` follows ``i_valid`` by ``MUL_LATENCY``
        cycles.
@@ -250,12 +251,14 @@ high)·2^h + low.
    one and two cycles earlier (``mul.product``), so they are the halves of
    K(L) taken 4 and 5 cycles earlier.
 #. Each leaf product is the product of its operands 2 cycles earlier
-   (``mul.leaf``), and the operands are the digit sums of the inputs 3
-   cycles before that (``mul.product``). By the Karatsuba identity ("How to
+   (``mul.leaf``), and the operands are the digit sums of the inputs 2
+   cycles before that (``mul.product``). A digit sum adds the 2-bit digits
+   of the input that the leaf's three levels select, all of them where a
+   level takes the half sum. By the Karatsuba identity ("How to
    optimize Montgomery modular multiplication on FPGA", section 4), applied
    at each of the three levels, K of these products is a·b. So
-   ``bnt_mul_product`` gives the low half of a·b 9 cycles after its inputs
-   and the high half 10 cycles after, which is what ``mul.full`` assumes
+   ``bnt_mul_product`` gives the low half of a·b 8 cycles after its inputs
+   and the high half 9 cycles after, which is what ``mul.full`` assumes
    at its cut.
 #. ``mul.full`` proves the bound, the identity and the latency of
    ``bnt_mont_mul`` with the real ``bnt_mul_low`` and ``bnt_mul_reduce``,
@@ -264,11 +267,14 @@ high)·2^h + low.
 Every carry-propagate add stays in place in the proof of the module that
 holds it, so the proofs above cover the adds at 16 bits. ``mul.prefix``
 and ``mul.adder`` prove them on their own, through their ports, also at the
-stage splits of the 256-bit build. Steps 2 and 4 rest on the Karatsuba
+stage splits of the 256-bit build and at those of the 384-bit build up to
+five stages. The 384-bit build's adds of 384 bits in six stages and of 393
+bits in seven are not proved, because k-induction at depth 5 does not
+close on them, and they are checked in simulation only. Steps 2 and 4 rest on the Karatsuba
 identity and on the linearity of K, which are algebra and are not checked
 by a solver. The latencies are
 literal numbers in the harnesses, and ``mul.product`` checks at elaboration
-that 3 + 2 + 4 is the package's product latency.
+that 2 + 2 + 4 is the package's product latency.
 
 The datapath has no feedback, so a state from the first valid output on is
 reached at that step by some input sequence, and the bounded proofs
@@ -276,13 +282,16 @@ therefore cover every later cycle. ``mul.full`` checks up to step 35, the
 first valid output of operands entering right after reset, and
 ``mul.reduce`` up to step 7, two steps past its first output.
 
-At 256 bits the multiplier runs the same RTL with other parameters, so the
-16-bit chain says nothing directly about its constants (the CSD digits of
-Q and P, the product and reduction constants, the rounding columns), its
-35-bit leaves, its larger trees or its latency padding, and only the adds
-are proved at 256-bit sizes. The 256-bit multiplier is checked in
-simulation against the Python model (``make test-mul``) and inside the lanes
-and top-level cases.
+At 256 and 384 bits the multiplier runs the same RTL with other
+parameters, so the 16-bit chain says nothing directly about their constants
+(the CSD digits of Q and P, the product and reduction constants, the
+rounding columns), their 35-bit and 51-bit leaves, their larger trees or
+their latency padding, and only the adds are proved at their sizes. The
+256-bit multiplier is checked in simulation against the Python model
+(``make test-mul``) and inside the lanes and top-level cases. The 384-bit
+multiplier and the 64-bit build of the MSM test prime are checked in
+simulation against the same model alone (``make test-mul-384`` and
+``make test-mul-64q``).
 
 Environments
 ------------
@@ -335,7 +344,10 @@ machine whose load average stayed between 27 and 43, so the wall times are
 two to four times the CPU times. ``make -j3 formal`` took 579 seconds
 under that load, and ``make -j8 formal`` was not timed. On an idle 8-core
 machine its wall time is expected to come close to the longest CPU time in
-it, that of ``seq.any_slot`` (165 and 178 seconds in two runs).
+it, that of ``seq.any_slot`` (165 and 178 seconds in two runs). The rows of
+``mul.adder`` and ``mul.product`` were measured again after their harnesses
+changed, one proof at a time, with a load average of about 17 on the
+machine.
 
 .. list-table::
    :header-rows: 1
@@ -374,8 +386,8 @@ it, that of ``seq.any_slot`` (165 and 178 seconds in two runs).
      - 5
    * - ``mul.adder``
      - k-induction, depth 5
-     - 107
-     - 37
+     - 85
+     - 56
    * - ``mul.leaf``
      - k-induction, depth 3
      - 6
@@ -386,8 +398,8 @@ it, that of ``seq.any_slot`` (165 and 178 seconds in two runs).
      - 34
    * - ``mul.product``
      - k-induction, depth 4
-     - 128
-     - 50
+     - 70
+     - 62
    * - ``mul.low``
      - k-induction, depth 3
      - 6

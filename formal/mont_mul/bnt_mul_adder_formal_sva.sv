@@ -1,11 +1,12 @@
 module bnt_mul_adder_formal_sva #(
     parameter int unsigned CONFIGS = 1,
+    parameter int unsigned WIDE_W = 257,
     parameter int unsigned STAGES[CONFIGS] = '{1}
 ) (
-    input logic                      i_clk,
-    input logic [        7:0]        i_steps,
-    input logic [CONFIGS-1:0][256:0] i_results,
-    input logic [CONFIGS-1:0][256:0] i_plains
+    input logic                            i_clk,
+    input logic [        7:0]              i_steps,
+    input logic [CONFIGS-1:0][WIDE_W-1:0] i_results,
+    input logic [CONFIGS-1:0][WIDE_W-1:0] i_plains
 );
 
   for (genvar index = 0; index < CONFIGS; index++) begin : g_adder
@@ -18,6 +19,7 @@ endmodule
 
 bind bnt_mul_adder_formal bnt_mul_adder_formal_sva #(
     .CONFIGS(CONFIGS),
+    .WIDE_W (WIDE_W),
     .STAGES (STAGES)
 ) u_sva (
     .i_clk    (i_clk),

@@ -6,8 +6,8 @@ module bnt_mul_parts_formal_tb #(
   localparam logic [FIELD_W-1:0] P = 16'h3001;
 
   logic clk = 1'b0;
-  logic [255:0] a;
-  logic [255:0] b;
+  logic [287:0] a;
+  logic [287:0] b;
   logic carry;
   logic [125:0][31:0] rows;
   logic [FIELD_W-1:0] x;
@@ -26,8 +26,8 @@ module bnt_mul_parts_formal_tb #(
 
   bnt_mul_adder_formal u_adder (
       .i_clk  (clk),
-      .i_a    (a),
-      .i_b    (b),
+      .i_a    (a[264:0]),
+      .i_b    (b[264:0]),
       .i_carry(carry)
   );
 
@@ -59,9 +59,9 @@ module bnt_mul_parts_formal_tb #(
   );
 
   // wide words with runs of ones and zeros, so that long carries occur
-  function automatic logic [255:0] pick_word();
-    logic [255:0] word;
-    for (int i = 0; i < 8; i++) word[32*i+:32] = $urandom;
+  function automatic logic [287:0] pick_word();
+    logic [287:0] word;
+    for (int i = 0; i < 9; i++) word[32*i+:32] = $urandom;
     case ($urandom_range(3, 0))
       0: word = '1;
       1: word = word | (word << 1) | (word << 2) | (word << 3);

@@ -1,17 +1,21 @@
 module bnt_mul_adder_formal (
     input logic         i_clk,
-    input logic [255:0] i_a,
-    input logic [255:0] i_b,
+    input logic [264:0] i_a,
+    input logic [264:0] i_b,
     input logic         i_carry
 );
 
-  // the adds of the 16-bit multiplier, then stage splits of the 256-bit one
-  localparam int unsigned CONFIGS = 11;
-  localparam int unsigned WIDTHS[CONFIGS] = '{4, 5, 8, 10, 16, 25, 34, 65, 70, 128, 256};
-  localparam int unsigned STAGES[CONFIGS] = '{1, 1, 1, 1, 1, 1, 1, 2, 2, 3, 4};
+  // the adds of the 16-bit multiplier, then stage splits of the 256-bit and 384-bit ones up to
+  // five stages, which the proof's depth covers
+  localparam int unsigned CONFIGS = 15;
+  localparam int unsigned WIDE_W = 266;
+  localparam int unsigned WIDTHS[CONFIGS] = '{
+      4, 5, 8, 10, 16, 25, 34, 35, 51, 65, 70, 102, 128, 256, 265
+  };
+  localparam int unsigned STAGES[CONFIGS] = '{1, 1, 1, 1, 1, 1, 1, 1, 2, 2, 2, 3, 3, 4, 5};
 
-  logic [CONFIGS-1:0][256:0] results;
-  logic [CONFIGS-1:0][256:0] plains;
+  logic [CONFIGS-1:0][WIDE_W-1:0] results;
+  logic [CONFIGS-1:0][WIDE_W-1:0] plains;
   logic [7:0] steps = 8'd0;
 
   always_ff @(posedge i_clk) begin
@@ -41,8 +45,8 @@ module bnt_mul_adder_formal (
 
     assign plain = (WIDTH + 1)'(i_a[WIDTH-1:0]) + (WIDTH + 1)'(i_b[WIDTH-1:0]) +
         (WIDTH + 1)'(i_carry);
-    assign results[index] = 257'({carry, sum});
-    assign plains[index] = 257'(plain);
+    assign results[index] = WIDE_W'({carry, sum});
+    assign plains[index] = WIDE_W'(plain);
 
     always_ff @(posedge i_clk) begin
       plain_copy[0] <= plain;
