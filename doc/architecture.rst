@@ -214,14 +214,63 @@ Montgomery multiplier
 ---------------------
 
 The multiplier computes Ma = A·B with three Karatsuba levels down to 27
-leaf tiles of 35 x 35 bits, and Mb as the low half of Ma_lo·Q from the CSD
-digits of Q. One tree then adds Ma_hi, the CSD rows of Mb·P above column
-``FIELD_W`` and the top columns of the low half with a rounding constant,
-and one conditional subtraction of the modulus follows. Note that "How to
-optimize Montgomery modular multiplication on FPGA" (section 2.2) ends its
-fourth step with a reduction modulo P. The multiplier shifts by ``FIELD_W``
-bits and subtracts the modulus at most once instead, because for operands
-below P the shifted sum is below 2P.
+leaf tiles, and Mb as the low half of Ma_lo·Q from the CSD digits of Q. One
+tree then adds Ma_hi, the CSD rows of Mb·P above column ``FIELD_W`` and the
+top columns of the low half with a rounding constant, and one conditional
+subtraction of the modulus follows. Note that "How to optimize Montgomery
+modular multiplication on FPGA" (section 2.2) ends its fourth step with a
+reduction modulo P. The multiplier shifts by ``FIELD_W`` bits and subtracts
+the modulus at most once instead, because for operands below P the shifted
+sum is below 2P. The same RTL serves both engines. The NTT engine builds
+it at 256 bits, and the MSM engine at 384 bits for the BLS12-381 base field
+and at 64 bits for its test prime. ``MODULUS`` is ``MUL_MAX_W`` (384) bits
+wide at every build, and Q, the CSD digits and every other constant are
+computed from it by the package functions during elaboration.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - ``FIELD_W``
+     - Leaf tiles
+     - Rows of Mb (digits of Q)
+     - Rows of Mb·P (digits of P)
+     - ``LATENCY``
+   * - NTT engine
+     - 256
+     - 35 x 35 bits
+     - 53
+     - 60
+     - 34
+   * - MSM engine
+     - 384
+     - 51 x 51 bits
+     - 120
+     - 111
+     - 40
+   * - MSM test prime 0x3fffffffffffffc7
+     - 64
+     - 11 x 11 bits
+     - 15
+     - 4
+     - 40
+
+Q at 384 bits has 121 CSD digits, and its digit at 2^384 falls outside the
+low half, so Mb has 120 rows. The rounding argument needs the dropped
+columns of all rows to sum to less than 2^FIELD_W. With at most 2^k rows
+this holds when k columns below ``FIELD_W`` are kept, and k is 8 at every
+build above (113 rows at 384 bits).
+
+The operands are cut into eight digits of ``FIELD_W``/8 bits. A half sum of
+the Karatsuba split is kept as the sum of its halves' digits, so no carry
+crosses a digit, and the Karatsuba identity holds for halves of any size,
+so the weights of the leaf products are those of the plain split. The
+operand of a leaf tile is then the sum of the digits that its three levels
+select, one digit for a leaf of low and high halves only and all eight for
+the leaf of half sums at every level. It is at most ``FIELD_W``/8 + 3 bits
+wide. Every leaf operand takes one stage of 3:2 compressors over eight
+rows, in which the digits that the leaf does not take are zero, and one
+carry-propagate add, so the three levels cost no more than one add.
 
 Each leaf tile resolves its own product with a carry-propagate add before
 the 125 signed leaf terms are recombined in one compressor tree, which
@@ -234,13 +283,44 @@ chunk is a carry-select add of blocks of at most 16 bits. The block sums
 with a carry in of zero and of one are computed by prefix adders and
 registered one stage ahead, so the chunk's own stage only selects them
 with the incoming carry. An add takes one stage for every 64 bits, and the
-Karatsuba half sums and the leaf product adds one for every 48 bits.
-Synthesis trades the spare time of a prefix adder for area and builds adds
-that nearly fill a stage as carry chains. Without the register between the
-block sums and the select, it builds a 64-bit chunk as one ripple of full
-adders, also when the chunk is written as a one-stage carry-select add.
-The latency is 34 cycles at every field width, and narrow builds pad their
-output to it.
+leaf operand and leaf product adds one for every 48 bits. Synthesis trades
+the spare time of a prefix adder for area and builds adds that nearly fill
+a stage as carry chains. Without the register between the block sums and
+the select, it builds a 64-bit chunk as one ripple of full adders, also
+when the chunk is written as a one-stage carry-select add.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cycles at 256 bits
+     - Cycles at 384 bits
+   * - operand registers
+     - 1
+     - 1
+   * - leaf operands (compressors, add)
+     - 1 + 1
+     - 1 + 2
+   * - leaf tiles (tree, add)
+     - 2 + 2
+     - 3 + 3
+   * - product tree and add of the low half
+     - 3 + 4
+     - 3 + 6
+   * - Mb (tree, add)
+     - 3 + 4
+     - 3 + 6
+   * - reduction tree, add and trial subtraction, select
+     - 3 + 5 + 1
+     - 3 + 7 + 1
+   * - total
+     - 30
+     - 39
+
+The output is padded to ``LATENCY`` cycles, and elaboration fails when the
+core needs more. ``LATENCY`` defaults to ``MUL_LATENCY`` (34), which every
+unit of the NTT engine uses at every field width, and the MSM engine sets
+it to 40.
 
 The lane registers its operands from the scratchpad, and its modular add
 and subtract run in six chunks of about 43 bits with a final select stage.
