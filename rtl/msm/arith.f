@@ -1,0 +1,3 @@
+bnt_msm_padd_linear.sv
+bnt_msm_padd_steps.sv
+bnt_msm_padd.sv
