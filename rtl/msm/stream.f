@@ -1,0 +1,2 @@
+../dma/bnt_dma_pkg.sv
+bnt_msm_dma.sv
