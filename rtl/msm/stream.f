@@ -1,2 +1,3 @@
 ../dma/bnt_dma_pkg.sv
 bnt_msm_dma.sv
+bnt_msm_loader.sv
