@@ -1,28 +1,14 @@
 #!/usr/bin/env python3
-"""Vectors for the recoder bench: items, and per pass the accumulation items expected."""
+"""Vectors for the recoder bench: items, and per pass the accumulation items of the model."""
 
 import argparse
 import os
 import random
+import sys
 
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
 
-def recode(s, c, windows):
-    """Signed digits of the interface specification's Method, low window first."""
-    digits = []
-    carry = 0
-    for w in range(windows):
-        v = ((s >> (c * w)) & ((1 << c) - 1)) + carry
-        if v > 1 << (c - 1):
-            digits.append(v - (1 << c))
-            carry = 1
-        else:
-            digits.append(v)
-            carry = 0
-    if carry:
-        raise ValueError(f"scalar {s:#x} carries out of window {windows - 1}")
-    if sum(d << (c * w) for w, d in enumerate(digits)) != s:
-        raise ValueError(f"digits of {s:#x} do not sum to it")
-    return digits
+import msm_model  # noqa: E402
 
 
 def edge_scalars(c, bits, modulus):
@@ -59,9 +45,12 @@ def main():
     c = args.window_bits
     k = args.windows_per_pass
     modulus = args.scalar_modulus
-    bits = modulus.bit_length()
-    windows = (bits + 1 + c - 1) // c
-    passes = (windows + k - 1) // k
+    build = msm_model.Build(field_w=msm_model.TEST_CURVE["width"], modulus=msm_model.TEST_CURVE["q"],
+                            curve_b=msm_model.TEST_CURVE["b"], scalar_modulus=modulus,
+                            window_bits=c, windows_per_pass=k, reduce_segments=1)
+    bits = build.B
+    windows = build.W
+    passes = build.passes
     rng = random.Random(args.seed)
 
     scalars = edge_scalars(c, bits, modulus)
@@ -80,12 +69,19 @@ def main():
         f.write(f"{len(items)} {passes}\n")
         for inf, x, y, s in items:
             f.write(f"{int(inf)} {x:x} {y:x} {s:x}\n")
+    # the extreme digits must be among the vectors
+    half = 1 << (c - 1)
+    all_digits = [d for inf, x, y, s in items for d in build.recode(s)]
+    top_digits = all_digits.count(half)
+    low_digits = all_digits.count(1 - half)
+    if not top_digits or not low_digits:
+        raise SystemExit("vectors miss the digit 2^(c-1) or 1 - 2^(c-1)")
     total = 0
     for p in range(passes):
         with open(os.path.join(args.out, f"pass{p}.txt"), "w") as f:
             lines = []
             for index, (inf, x, y, s) in enumerate(items):
-                digits = recode(s, c, windows)
+                digits = build.recode(s)
                 for w in range(p * k, min(p * k + k, windows)):
                     d = digits[w]
                     if d != 0 and not inf:
@@ -94,7 +90,7 @@ def main():
             f.writelines(lines)
             total += len(lines)
     print(f"recoder vectors: c {c}, K {k}, W {windows}, {passes} passes, {len(items)} items, "
-          f"{total} accumulation items")
+          f"{total} accumulation items, {top_digits} digits of 2^(c-1), {low_digits} of 1 - 2^(c-1)")
 
 
 if __name__ == "__main__":

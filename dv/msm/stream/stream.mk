@@ -68,9 +68,18 @@ msm_lint_bnt_msm_recoder-narrow_PARAMS := -GFIELD_W=64 -GWINDOW_BITS=4 -GWINDOWS
 lint-msm-stream: $(addprefix lint-msm-stream-,$(MSM_STREAM_LINT_BUILDS))
 
 lint-msm-stream-%:
-	$(VERILATOR) --lint-only -Wall --top-module $(firstword $(subst -, ,$*)) \
-	  dv/msm/stream/stream.vlt $(MSM_STREAM_RTL) $(msm_lint_$*_PARAMS)
-	$(SLANG) --top $(firstword $(subst -, ,$*)) -Wextra -Werror -F dv/lint/slang.f \
+	$(call LINT_VERILATOR_TOP,$(firstword $(subst -, ,$*))) dv/msm/stream/stream.vlt \
 	  $(MSM_STREAM_RTL) $(msm_lint_$*_PARAMS)
+	$(call LINT_SLANG_TOP,$(firstword $(subst -, ,$*))) -F dv/lint/slang.f $(MSM_STREAM_RTL) \
+	  $(msm_lint_$*_PARAMS)
+
+# latches, loops and undriven nets of the units alone
+elab-msm-stream: ELAB_MACROS := dv/lint/macro_ports.sv
+elab-msm-stream:
+	$(foreach unit,bnt_msm_dma bnt_msm_loader bnt_msm_recoder,\
+	  $(call ELAB_LINT_TOP,$(unit)) $(MSM_STREAM_RTL) &&) true
 
 MSM_LINT += lint-msm-stream
+MSM_ELAB += elab-msm-stream
+
+.PHONY: test-msm-stream test-msm-stream-verilator test-msm-recoder lint-msm-stream elab-msm-stream
