@@ -457,3 +457,168 @@ them has returned. A reduction or combination may only start while
 reads a chain RAM entry with an addition pending on it, that every sum
 returns to an entry with one pending, and that the bucket data arrive
 with the addition that asked for them.
+
+DMA, loader and recoder design
+------------------------------
+
+Read path
+~~~~~~~~~
+
+The DMA takes one chunk request at a time into a request register and
+cuts it into bursts. A request has at most 32 beats, so it crosses at most
+one 4 KiB boundary. The first burst runs to the request's end or to the
+boundary, and the second starts at the next page, whose number is formed
+when the request is accepted. Each burst is loaded into the AR register
+together with the lowest free ID of a 31-bit free bitmap. The ID is
+returned when the last beat of its burst has been registered, so an ID
+never carries two bursts. A descriptor fetch goes out on ID 31 ahead of
+waiting data bursts, and a busy flag allows one fetch at a time.
+
+Each data ID keeps the slot, kind and start address of its burst and the
+offset of its next beat within the request. The offset starts at the
+burst's place in the request and counts up with every beat. R beats are
+registered at the port and then placed by the state of their ID into a
+second register, which drives ``o_beat``, so a beat reaches the loader two
+cycles after its handshake. A descriptor beat leaves from the first
+register. ``o_axi_rready`` is high from the second cycle after reset on,
+because the loader keeps room for every beat it has requested. Every beat
+with an error response raises ``o_error_valid`` with its burst's start
+address, and the beat is still passed to the loader with its error bit
+set.
+
+Write path
+~~~~~~~~~~
+
+Writes go one at a time. A result is taken whole, beat 0 into the W
+register and beats 1 and 2 into a holding register, and a status beat is
+taken with ``MSM_STATUS_STRB``. AW and W are offered independently, with
+write ID 0, and ``o_result_done`` or ``o_status_done`` pulses with the
+response in the cycle after the B handshake. ``o_axi_bready`` is high
+outside reset. A result is taken before a status offered in the same
+cycle.
+
+Loader storage and checks
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The loader requests the scalars of chunk c and then its points, as soon as
+slot c mod 8 is free. A chunk of n items (16, or fewer in the last chunk)
+reads (n + 1) / 2 scalar beats and 2n point beats. Beats are written into
+three RAMs as they arrive, keeping only the fields that are released:
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Entries
+     - Width
+     - Written from
+   * - x
+     - 128, one per item of every slot
+     - ``FIELD_W``
+     - point beat 0
+   * - y
+     - 128
+     - ``FIELD_W``
+     - point beat 1
+   * - scalars
+     - 64, one per scalar beat of every slot
+     - 512
+     - scalar beat
+
+At ``FIELD_W`` 384 this is 131 kbit. The checks run on the arriving beat in
+two stages. The first compares the coordinate and both scalars with q and
+r in limbs of 32 bits and reduces the reserved bits (all bits outside the
+coordinate, and outside the infinity flag in beat 0) to one flag per limb.
+The second combines the limbs and writes one set of flags per item, held
+in flops: the infinity flag, x bad, y bad, y nonzero, scalar bad and an
+error bit per beat. The point offends when x or y is bad or when the
+infinity flag is set with a nonzero y (a nonzero x with the flag set makes
+x bad). The upper scalar of the last beat of an odd N is checked but
+never read, because its item does not exist. An arrival bit per beat is
+set with the flags, so an item is released only after its checks are
+done.
+
+Release
+~~~~~~~
+
+The release counter names the next item. It issues when the item's three
+arrival bits are set and the output queue has room, and reads the three
+RAMs. In the next cycle the item's flags decide:
+
+* A clean item is pushed into a three-entry output queue.
+* A non-canonical item raises ``o_bad_valid`` with its index and flags,
+  and nothing after it is pushed.
+* An item with a beat that had an error response stops the release
+  without a report. The DMA has already reported the error, so the
+  controller ends the job as AXI_ERROR.
+
+An issue is allowed while fewer than three items sit in the read stage and
+the queue together, which sustains one item a cycle. When a slot's last
+item issues, the slot's arrival bits clear and the slot is free for chunk
+c + 8. ``i_abort`` stops requests and releases at once. Beats that still
+arrive are counted and dropped without a RAM write, and the queue is
+emptied with ``o_valid`` low. ``o_idle`` is high when no requested beat is
+outstanding, no request is offered and no item is in the read stage, the
+queue or the slots of an unfinished pass.
+
+Recoder
+~~~~~~~
+
+The recoder registers the shift c K p of the pass and a mask of the bits
+below it from ``i_pass``, so ``i_pass`` must be steady for two cycles
+before the pass's first item. The carry into window pK is 1 exactly when
+s mod 2^(cpK) exceeds T mod 2^(cpK), where T has bit c - 1 of every window
+set. Stage 1 compares the masked scalar with the masked T in eight limbs
+of 32 bits and shifts the pass's K windows out of the scalar. Stage 2
+combines the limbs into the carry, runs it through the K windows and forms
+each digit's magnitude, sign and bucket. Stage 3 holds the item's digits
+with a mask of the nonzero ones, cleared for a point at infinity, and
+gives one accumulation item a cycle, lowest window first. An item without
+a nonzero digit spends one cycle in stage 3.
+
+Rates
+~~~~~
+
+With a memory of 150 cycles of read latency and a ready low on 20% of
+cycles, a point costs 2.5 beats, so no loader can release more than 0.32
+points per cycle from memory. The loader releases one item a cycle from
+full slots.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+     - Make target
+   * - release from memory, IDs served in random order
+     - 0.263 points per cycle
+     - ``test-msm-stream-64``
+   * - release from memory, oldest due burst first
+     - 0.306 points per cycle
+     - ``test-msm-stream-64``
+   * - release from eight full slots
+     - 128 points in 129 cycles
+     - ``test-msm-stream-64``
+   * - recoder output, c 10 and K 4
+     - 1,117 items in 1,130 cycles
+     - ``test-msm-recoder-10-4-r``
+
+With IDs served in random order every burst shares the bus with all
+others, so the eight slots turn over slower than the latency alone would
+allow. Both rates are above the 0.25 points per cycle that four windows a
+pass need.
+
+Assertions
+~~~~~~~~~~
+
+The DMA checks that the ID pool never hands out a busy ID (the count of
+busy IDs equals the bursts in flight), that no more than 32 reads are
+outstanding, that every R beat belongs to an ID in use, that AR, AW, W and
+its own inputs stay stable until accepted, that every AR burst is
+aligned, at most 32 beats and inside one 4 KiB page, and that
+``o_axi_rready`` is high outside reset. The loader checks that every beat
+falls inside its slot's request and arrives once, that items leave in
+index order and never past a reported offender, that the output and the
+chunk request stay stable until accepted, and that a pass starts only
+while idle. The recoder checks output stability, that every window lies
+inside the job, and that ``i_pass`` is steady while items flow.

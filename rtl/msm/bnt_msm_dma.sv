@@ -405,6 +405,10 @@ module bnt_msm_dma
       i_axi_rvalid && o_axi_rready |->
       (i_axi_rid == MSM_DESC_ID) ? desc_busy_r : !id_free_r[i_axi_rid]);
 
+  // the loader has room for every requested beat
+  a_rready_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) active_r |-> o_axi_rready);
+
   a_desc_single_beat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) r_desc |-> r_last_r);
 

@@ -79,6 +79,7 @@ module bnt_msm_stream_mem
   int unsigned rd_latency = 1;
   int unsigned wr_latency = 1;
   int unsigned stall_pct = 0;
+  bit oldest_first = 1'b0;
   logic [63:0] rng_state = 64'h9e37_79b9_7f4a_7c15;
   rule_t rules[$];
 
@@ -215,14 +216,15 @@ module bnt_msm_stream_mem
     if (reads.size() > max_outstanding) max_outstanding = reads.size();
   endfunction
 
-  // any burst that is due may send its next beat, so ids interleave and overtake
+  // Any burst that is due may send its next beat, so ids interleave and overtake. With
+  // oldest_first the oldest due burst goes first, as a memory controller would schedule.
   function automatic void offer_read();
     int candidates[$];
     int pick;
     rvalid_r <= 1'b0;
     foreach (reads[i]) if (reads[i].due <= cycle) candidates.push_back(i);
     if (candidates.size() == 0 || stall()) return;
-    pick = candidates[random_word()%candidates.size()];
+    pick = oldest_first ? candidates[0] : candidates[random_word()%candidates.size()];
     if (pick != candidates[0]) reordered++;
     rvalid_r <= 1'b1;
     rid_r <= reads[pick].id;

@@ -704,6 +704,13 @@ module bnt_msm_stream_tb
              rate_n, cycles);
     check(rate >= 0.25, "streaming release below one point every four cycles");
 
+    // the same with a memory that serves the oldest due burst first, for comparison only
+    u_mem.oldest_first = 1'b1;
+    clean_pass("rate_oldest_first", rate_n, POINTS_A, SCALARS_A, cycles);
+    $display("perf: streaming release %0.3f points per cycle with oldest-first memory",
+             real'(rate_n) / real'(cycles));
+    u_mem.oldest_first = 1'b0;
+
     // release rate from full slots, the sink held until every slot has arrived
     sink_hold = 1'b1;
     start_pass(CHUNK_SLOTS * CHUNK_POINTS, POINTS_A, SCALARS_A);
