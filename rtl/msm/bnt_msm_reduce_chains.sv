@@ -343,7 +343,7 @@ module bnt_msm_reduce_chains
 
     if (return_combine) begin
       combine_busy_nxt = 1'b0;
-      if (combine_last_r) begin
+      if (combine_last_r && combining_r) begin
         combining_nxt = 1'b0;
         combine_done_nxt = 1'b1;
       end

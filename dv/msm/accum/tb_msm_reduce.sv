@@ -161,9 +161,12 @@ module tb_msm_reduce;
   int unsigned failed;
   string mode;
 
+  int unsigned dones;
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (rst_n && add_valid) adds++;
+    if (rst_n && (reduce_done || combine_done)) dones++;
   end
 
   // window results as the window RAM takes them
@@ -302,6 +305,7 @@ module tb_msm_reduce;
   task automatic run_abort();
     bit ok;
     longint unsigned cycles;
+    int unsigned dones_before;
     fill_buckets(0);
     @(posedge clk);
     reduce_start <= 1'b1;
@@ -309,6 +313,7 @@ module tb_msm_reduce;
     @(posedge clk);
     reduce_start <= 1'b0;
     repeat ($urandom_range(50, 2 * K * M)) @(posedge clk);
+    dones_before = dones;
     abort <= 1'b1;
     @(posedge clk);
     abort <= 1'b0;
@@ -317,10 +322,46 @@ module tb_msm_reduce;
       @(posedge clk);
       if (add_valid) ok = 1'b0;
     end
-    if (reduce_done) ok = 1'b0;
+    if (dones != dones_before) ok = 1'b0;
     if (ok) passed++;
     else failed++;
     $display("reduce: abort idle after %0d cycles, %s", cycles, ok ? "passed" : "FAILED");
+  endtask
+
+  // A combination aborted before its end must not report done, also when the abort comes after
+  // its last addition has entered the adder.
+  task automatic run_combine_abort(input bit after_last);
+    bit ok;
+    bit late_add;
+    longint unsigned cycles;
+    int unsigned adds_before;
+    int unsigned dones_before;
+    adds_before = adds;
+    @(posedge clk);
+    combine_start <= 1'b1;
+    @(posedge clk);
+    combine_start <= 1'b0;
+    if (after_last) begin
+      while (adds - adds_before < (WINDOWS - 1) * (WINDOW_BITS + 1) + 1) @(posedge clk);
+    end else begin
+      repeat ($urandom_range(10, (WINDOWS - 1) * (WINDOW_BITS + 1) * (PADD_LATENCY + 4)))
+        @(posedge clk);
+    end
+    dones_before = dones;
+    abort <= 1'b1;
+    @(posedge clk);
+    abort <= 1'b0;
+    wait_for(EVENT_IDLE, 64'(PADD_LATENCY + 16), "combination abort drain", ok, cycles);
+    late_add = 1'b0;
+    repeat (PADD_LATENCY + 8) begin
+      @(posedge clk);
+      if (add_valid) late_add = 1'b1;
+    end
+    if (late_add || dones != dones_before) ok = 1'b0;
+    if (ok) passed++;
+    else failed++;
+    $display("reduce: combination abort%s idle after %0d cycles, %s",
+             after_last ? " after the last addition" : "", cycles, ok ? "passed" : "FAILED");
   endtask
 
   task automatic run_combine();
@@ -362,6 +403,7 @@ module tb_msm_reduce;
     end
     cycle = 0;
     adds = 0;
+    dones = 0;
     passed = 0;
     failed = 0;
     rst_n = 1'b0;
@@ -383,6 +425,10 @@ module tb_msm_reduce;
              PRIORITY_FIXED ? ", lowest chain first" : "");
     if ($test$plusargs("abort")) run_abort();
     for (int p = 0; p < PASSES; p++) run_pass(p);
+    if ($test$plusargs("abort")) begin
+      run_combine_abort(1'b0);
+      run_combine_abort(1'b1);
+    end
     run_combine();
 
     $display("reduce: %0d passed, %0d failed", passed, failed);
