@@ -51,6 +51,22 @@ test-msm-reduce-%:
 	grep -E '^perf: ' $(BUILD)/msm-reduce/$*/sim.log
 	grep -E '^reduce: [1-9][0-9]* passed, 0 failed$$' $(BUILD)/msm-reduce/$*/sim.log
 
+# the RAMs in the register-file macro models, in four states so that a read of the address being
+# written shows as unknown
+test-msm-sched-macros:
+	mkdir -p $(BUILD)/msm-sched/macros
+	$(call SIM_PLAIN,tb_msm_sched,$(SEED)) $(ACCUM_TB_FILES) dv/msm/accum/tb_msm_sched.sv \
+	  $(RAM_MACRO_OPTIONS) $(ACCUM_NARROW) $(sched_c6k4_PARAMS) +seed=$(SEED) \
+	  > $(BUILD)/msm-sched/macros/sim.log 2>&1 || (tail -20 $(BUILD)/msm-sched/macros/sim.log; false)
+	grep -E '^sched: [1-9][0-9]* passed, 0 failed$$' $(BUILD)/msm-sched/macros/sim.log
+
+test-msm-reduce-macros:
+	mkdir -p $(BUILD)/msm-reduce/macros
+	$(call SIM_PLAIN,tb_msm_reduce,$(SEED)) $(ACCUM_TB_FILES) dv/msm/accum/tb_msm_reduce.sv \
+	  $(RAM_MACRO_OPTIONS) $(ACCUM_NARROW) $(reduce_c6k3s4_PARAMS) +abort +seed=$(SEED) \
+	  > $(BUILD)/msm-reduce/macros/sim.log 2>&1 || (tail -20 $(BUILD)/msm-reduce/macros/sim.log; false)
+	grep -E '^reduce: [1-9][0-9]* passed, 0 failed$$' $(BUILD)/msm-reduce/macros/sim.log
+
 # more segments than buckets must stop elaboration of the reducer alone with its own message
 test-msm-reduce-segments-check:
 	mkdir -p $(BUILD)/msm-reduce/segments
@@ -96,10 +112,10 @@ elab-msm-accum: ELAB_MACROS := dv/lint/macro_ports.sv
 elab-msm-accum:
 	$(foreach top,$(ACCUM_TOPS),$(call ELAB_LINT_TOP,$(top)) $(ACCUM_FILES) &&) true
 
-MSM_UNIT_TESTS += $(addprefix test-msm-sched-,$(SCHED_BUILDS) verilator) \
-  $(addprefix test-msm-reduce-,$(REDUCE_BUILDS) verilator segments-check)
+MSM_UNIT_TESTS += $(addprefix test-msm-sched-,$(SCHED_BUILDS) verilator macros) \
+  $(addprefix test-msm-reduce-,$(REDUCE_BUILDS) verilator macros segments-check)
 MSM_LINT += lint-msm-accum
 MSM_ELAB += elab-msm-accum
 
 .PHONY: lint-msm-accum elab-msm-accum test-msm-sched-verilator test-msm-reduce-verilator \
-  test-msm-reduce-segments-check
+  test-msm-sched-macros test-msm-reduce-macros test-msm-reduce-segments-check
