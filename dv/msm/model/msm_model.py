@@ -493,6 +493,58 @@ def status_bytes(status, err_addr=0, err_index=0):
     return status.to_bytes(4, "little") + err_addr.to_bytes(8, "little") + err_index.to_bytes(4, "little")
 
 
+def beat_hex(value):
+    return "%0128x" % value
+
+
+class Memory:
+    """Sparse memory of 64-byte beats, zero where never written."""
+
+    def __init__(self):
+        self.beats = {}
+
+    def read_bytes(self, addr, length):
+        out = bytearray()
+        while length:
+            base = addr & ~(BEAT_BYTES - 1)
+            offset = addr - base
+            take = min(length, BEAT_BYTES - offset)
+            out += self.beats.get(base, 0).to_bytes(BEAT_BYTES, "little")[offset : offset + take]
+            addr += take
+            length -= take
+        return bytes(out)
+
+    def write_bytes(self, addr, data):
+        position = 0
+        while position < len(data):
+            base = (addr + position) & ~(BEAT_BYTES - 1)
+            offset = addr + position - base
+            take = min(len(data) - position, BEAT_BYTES - offset)
+            beat = bytearray(self.beats.get(base, 0).to_bytes(BEAT_BYTES, "little"))
+            beat[offset : offset + take] = data[position : position + take]
+            self.beats[base] = int.from_bytes(beat, "little")
+            position += take
+
+    def items(self):
+        return sorted(self.beats.items())
+
+
+class JobOutcome:
+    def __init__(self, status, err_index=0, result=None, acc_adds=0):
+        self.status = status
+        self.err_index = err_index
+        self.result = result
+        self.acc_adds = acc_adds
+
+    @property
+    def code(self):
+        return self.status & 0xF
+
+    def __repr__(self):
+        return "JobOutcome(status=0x%x, err_index=0x%x, result=%r, acc_adds=%d)" % (
+            self.status, self.err_index, self.result, self.acc_adds)
+
+
 class Build:
     def __init__(self, field_w, modulus, curve_b, scalar_modulus, window_bits, windows_per_pass,
                  reduce_segments):
@@ -697,3 +749,53 @@ class Build:
         if expected is not None and not self.curve.eq(point, expected):
             problems.append("result differs from the expected sum")
         return problems
+
+    # jobs in memory
+
+    def place_job(self, memory, descriptor_address, points_address, points, scalars_address, scalars,
+                  result_address, irq=0):
+        """Write a job's points, scalars and descriptor, points and scalars as items or raw bytes."""
+        if len(points) != len(scalars):
+            raise ValueError("as many scalars as points")
+        point_data = [p if isinstance(p, (bytes, bytearray)) else point_bytes(*p) for p in points]
+        scalar_data = [s if isinstance(s, (bytes, bytearray)) else scalar_bytes(s) for s in scalars]
+        memory.write_bytes(points_address, b"".join(point_data))
+        memory.write_bytes(scalars_address, b"".join(scalar_data))
+        descriptor = descriptor_bytes(len(points), points_address, scalars_address, result_address, irq)
+        memory.write_bytes(descriptor_address, descriptor)
+        return descriptor
+
+    def read_job(self, memory, descriptor):
+        desc = parse_descriptor(descriptor)
+        n = desc["n"]
+        point_data = memory.read_bytes(desc["points"], POINT_BYTES * n)
+        scalar_data = memory.read_bytes(desc["scalars"], SCALAR_BYTES * n)
+        points = [point_data[POINT_BYTES * i : POINT_BYTES * (i + 1)] for i in range(n)]
+        scalars = [scalar_data[SCALAR_BYTES * i : SCALAR_BYTES * (i + 1)] for i in range(n)]
+        return points, scalars
+
+    def run_job(self, memory, descriptor_address):
+        """Run the job of one descriptor on memory as a job without bus errors or abort would.
+
+        The result is written as the model's own representative, which a testbench compares
+        projectively. The status word, ERR_ADDR and ERR_INDEX are written into the descriptor.
+        """
+        descriptor = memory.read_bytes(descriptor_address, DESC_BYTES)
+        if desc_bad(descriptor):
+            outcome = JobOutcome(status_word(BAD_DESC))
+        else:
+            raw_points, raw_scalars = self.read_job(memory, descriptor)
+            status, err_index = self.job_status(descriptor, raw_points, raw_scalars)
+            outcome = JobOutcome(status, err_index)
+            if status == status_word(DONE):
+                mask = (1 << self.field_w) - 1
+                points = []
+                for data in raw_points:
+                    beat0, beat1 = point_beats(data)
+                    points.append((beat0 & mask, beat1 & mask, beat0 >> INFINITY_BIT & 1))
+                scalars = [int.from_bytes(data, "little") for data in raw_scalars]
+                outcome.result = self.msm(points, scalars)
+                outcome.acc_adds = self.acc_adds(points, scalars)
+                memory.write_bytes(parse_descriptor(descriptor)["result"], result_bytes(outcome.result))
+        memory.write_bytes(descriptor_address + 4, status_bytes(outcome.status, 0, outcome.err_index))
+        return outcome

@@ -640,3 +640,76 @@ def test_status_word():
     assert mm.unpack_status(mm.status_word(mm.AXI_ERROR, 0, mm.RESP_SLVERR)) == {
         "code": 4, "channel": 0, "resp": 2, "reserved": 0}
     assert mm.err_index_word((1 << 26) - 1, True, True) == 0xC3FFFFFF
+
+
+# identity representation
+
+
+@pytest.mark.parametrize("which", ["narrow", "bls"])
+def test_identity_sums_have_x_zero(which, bls):
+    build = bls if which == "bls" else narrow()
+    curve = build.curve
+    rng = random.Random(26)
+    for _ in range(5):
+        point = scaled(build, curve.from_affine(*curve.random_point(rng)), rng.randrange(1, build.modulus))
+        for total in (curve.add(point, curve.neg(point)), curve.add(curve.identity(), curve.identity()),
+                      curve.add((0, rng.randrange(1, build.modulus), 0), curve.identity())):
+            assert total[0] == 0 and total[2] == 0 and total[1] != 0
+
+
+# jobs in memory
+
+
+def test_run_job_done():
+    build = narrow(R_BLS, 5, 2, 4)
+    curve = build.curve
+    rng = random.Random(27)
+    points, scalars = corner_job(build, rng, 11)
+    memory = mm.Memory()
+    descriptor = build.place_job(memory, 0x40, 0x10000, points, 0x20040, scalars, 0x30000, irq=1)
+    assert mm.parse_descriptor(memory.read_bytes(0x40, 64)) == mm.parse_descriptor(descriptor)
+    outcome = build.run_job(memory, 0x40)
+    assert (outcome.status, outcome.err_index) == (mm.DONE, 0)
+    expected = build.direct(points, scalars)
+    assert build.result_problems(memory.read_bytes(0x30000, 192), expected) == []
+    assert memory.read_bytes(0x44, 16) == mm.status_bytes(mm.DONE)
+    assert outcome.acc_adds == build.acc_adds(points, scalars)
+
+
+def test_run_job_errors():
+    build = narrow()
+    rng = random.Random(28)
+    points, scalars = corner_job(build, rng, 5)
+    memory = mm.Memory()
+    memory.write_bytes(0x30000, b"\xa5" * 192)
+    raw = [mm.point_bytes(*p) for p in points]
+    raw[4] = raw[4][:100] + b"\x01" + raw[4][101:]
+    build.place_job(memory, 0x80, 0x10000, raw, 0x20000, scalars, 0x30000)
+    outcome = build.run_job(memory, 0x80)
+    assert (outcome.status, outcome.err_index) == (mm.NON_CANONICAL, 4 | mm.ERR_INDEX_POINT)
+    assert memory.read_bytes(0x84, 16) == mm.status_bytes(mm.NON_CANONICAL, 0, 4 | mm.ERR_INDEX_POINT)
+    assert memory.read_bytes(0x30000, 192) == b"\xa5" * 192
+
+    memory.write_bytes(0xC0, mm.descriptor_bytes(5, 0x10000, 0x20000, 0x30000, opcode=3))
+    assert build.run_job(memory, 0xC0).status == mm.BAD_DESC
+    assert memory.read_bytes(0xC4, 16) == mm.status_bytes(mm.BAD_DESC)
+    assert memory.read_bytes(0x30000, 192) == b"\xa5" * 192
+
+
+def test_odd_n_ignores_upper_half_of_last_scalar_beat():
+    build = narrow()
+    rng = random.Random(29)
+    points, scalars = corner_job(build, rng, 3)
+    memory = mm.Memory()
+    build.place_job(memory, 0, 0x10000, points, 0x20000, scalars, 0x30000)
+    memory.write_bytes(0x20000 + 3 * 32, b"\xff" * 32)
+    assert build.run_job(memory, 0).status == mm.DONE
+
+
+def test_memory_partial_writes():
+    memory = mm.Memory()
+    memory.write_bytes(0x3C, bytes(range(8)))
+    assert memory.read_bytes(0x3C, 8) == bytes(range(8))
+    assert [address for address, _ in memory.items()] == [0x00, 0x40]
+    assert memory.items()[1][1] == 0x07060504
+    assert mm.beat_hex(1) == "0" * 127 + "1"
