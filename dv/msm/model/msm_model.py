@@ -774,28 +774,225 @@ class Build:
         scalars = [scalar_data[SCALAR_BYTES * i : SCALAR_BYTES * (i + 1)] for i in range(n)]
         return points, scalars
 
-    def run_job(self, memory, descriptor_address):
-        """Run the job of one descriptor on memory as a job without bus errors or abort would.
-
-        The result is written as the model's own representative, which a testbench compares
-        projectively. The status word, ERR_ADDR and ERR_INDEX are written into the descriptor.
-        """
+    def evaluate_job(self, memory, descriptor_address):
+        """Outcome of the job of one descriptor in memory, for a job without bus errors or abort."""
         descriptor = memory.read_bytes(descriptor_address, DESC_BYTES)
         if desc_bad(descriptor):
-            outcome = JobOutcome(status_word(BAD_DESC))
-        else:
-            raw_points, raw_scalars = self.read_job(memory, descriptor)
-            status, err_index = self.job_status(descriptor, raw_points, raw_scalars)
-            outcome = JobOutcome(status, err_index)
-            if status == status_word(DONE):
-                mask = (1 << self.field_w) - 1
-                points = []
-                for data in raw_points:
-                    beat0, beat1 = point_beats(data)
-                    points.append((beat0 & mask, beat1 & mask, beat0 >> INFINITY_BIT & 1))
-                scalars = [int.from_bytes(data, "little") for data in raw_scalars]
-                outcome.result = self.msm(points, scalars)
-                outcome.acc_adds = self.acc_adds(points, scalars)
-                memory.write_bytes(parse_descriptor(descriptor)["result"], result_bytes(outcome.result))
+            return JobOutcome(status_word(BAD_DESC))
+        raw_points, raw_scalars = self.read_job(memory, descriptor)
+        status, err_index = self.job_status(descriptor, raw_points, raw_scalars)
+        outcome = JobOutcome(status, err_index)
+        if status == status_word(DONE):
+            mask = (1 << self.field_w) - 1
+            points = []
+            for data in raw_points:
+                beat0, beat1 = point_beats(data)
+                points.append((beat0 & mask, beat1 & mask, beat0 >> INFINITY_BIT & 1))
+            scalars = [int.from_bytes(data, "little") for data in raw_scalars]
+            outcome.result = self.msm(points, scalars)
+            outcome.acc_adds = self.acc_adds(points, scalars)
+        return outcome
+
+    def write_result(self, memory, descriptor_address, outcome):
+        if outcome.result is not None:
+            result_address = parse_descriptor(memory.read_bytes(descriptor_address, DESC_BYTES))["result"]
+            memory.write_bytes(result_address, result_bytes(outcome.result))
+
+    def run_job(self, memory, descriptor_address):
+        """Evaluate a job and write its result and status into memory.
+
+        The result is the model's own representative, which a testbench compares projectively.
+        """
+        outcome = self.evaluate_job(memory, descriptor_address)
+        self.write_result(memory, descriptor_address, outcome)
         memory.write_bytes(descriptor_address + 4, status_bytes(outcome.status, 0, outcome.err_index))
         return outcome
+
+# counters that depend on timing, known only while they hold their cleared value
+TIMING_COUNTERS = (
+    "PERF_CYCLES", "PERF_ADDS", "PERF_ACC_CYCLES", "PERF_STALL_AR", "PERF_STALL_R", "PERF_STALL_AW",
+    "PERF_STALL_W", "PERF_STALL_B", "PERF_RETRIES",
+)
+
+RING_INDEX_MASK = 0xFFFF
+RING_BASE_LO_MASK = 0xFFFFFFC0
+IRQ_MASK = 0x7
+
+
+class Block:
+    """Registers, descriptor ring and jobs of one engine, in job order without cycle timing.
+
+    Every access is taken to fall while no job is in flight. A register whose value depends on
+    timing reads as None. Bus errors and aborts are applied by the testbench through finish_job and
+    queue_error, because where they land depends on timing.
+    """
+
+    def __init__(self, build, memory=None):
+        self.build = build
+        self.memory = memory if memory is not None else Memory()
+        self.reset()
+
+    def reset(self):
+        self.enable = 0
+        self.queue_error_flag = 0
+        self.ring_base = 0
+        self.ring_size = 0
+        self.ring_head = 0
+        self.ring_tail = 0
+        self.fetch_index = 0
+        self.irq_status = 0
+        self.irq_enable = 0
+        self.last_status = 0
+        self.last_index = 0
+        self.qerr_info = 0
+        self.qerr_addr = 0
+        self.jerr_info = 0
+        self.jerr_addr = 0
+        self.perf_jobs = 0
+        self.perf_acc_adds = 0
+        self.acc_adds_known = True
+        self.timing_known = True
+
+    def irq(self):
+        return bool(self.irq_status & self.irq_enable)
+
+    def descriptor_address(self, index):
+        return self.ring_base + DESC_BYTES * index
+
+    # apb
+
+    def read(self, offset):
+        """(value, slverr), with None as the value of a register that depends on timing."""
+        offset &= 0xFFC
+        build = self.build
+        values = {
+            REG_ID: ID_VALUE,
+            REG_CAPS: build.caps(),
+            REG_FIELD: build.field_register(),
+            REG_SCALAR: build.scalar_register(),
+            REG_CTRL: self.enable,
+            REG_STATUS: self.queue_error_flag << 1,
+            REG_RING_BASE_LO: self.ring_base & RING_BASE_LO_MASK,
+            REG_RING_BASE_HI: self.ring_base >> 32,
+            REG_RING_SIZE: self.ring_size,
+            REG_RING_HEAD: self.ring_head,
+            REG_RING_TAIL: self.ring_tail,
+            REG_IRQ_STATUS: self.irq_status,
+            REG_IRQ_ENABLE: self.irq_enable,
+            REG_LAST_STATUS: self.last_status,
+            REG_LAST_INDEX: self.last_index,
+            REG_QERR_INFO: self.qerr_info,
+            REG_QERR_ADDR_LO: self.qerr_addr & 0xFFFFFFFF,
+            REG_QERR_ADDR_HI: self.qerr_addr >> 32,
+            REG_PERF_JOBS: self.perf_jobs,
+            REG_PERF_CTRL: 0,
+            REG_PERF_ACC_ADDS_LO: self.perf_acc_adds & 0xFFFFFFFF if self.acc_adds_known else None,
+            REG_PERF_ACC_ADDS_HI: self.perf_acc_adds >> 32 & 0xFFFFFFFF if self.acc_adds_known else None,
+            REG_JERR_INFO: self.jerr_info,
+            REG_JERR_ADDR_LO: self.jerr_addr & 0xFFFFFFFF,
+            REG_JERR_ADDR_HI: self.jerr_addr >> 32,
+        }
+        for name in TIMING_COUNTERS:
+            for half in ("_LO", "_HI"):
+                values[globals()["REG_" + name + half]] = 0 if self.timing_known else None
+        if offset not in values:
+            return 0, True
+        return values[offset], False
+
+    def write(self, offset, value):
+        """Apply an APB write and return its slverr."""
+        offset &= 0xFFC
+        value &= 0xFFFFFFFF
+        if self.read(offset)[1]:
+            return True
+        idle = not self.enable
+        if offset == REG_CTRL:
+            if value & CTRL_ENABLE:
+                self.queue_error_flag = 0
+            self.enable = 0 if value & CTRL_ABORT else value & CTRL_ENABLE
+        elif offset == REG_RING_BASE_LO and idle:
+            self.ring_base = self.ring_base & ~0xFFFFFFFF | value & RING_BASE_LO_MASK
+        elif offset == REG_RING_BASE_HI and idle:
+            self.ring_base = self.ring_base & 0xFFFFFFFF | value << 32
+        elif offset == REG_RING_SIZE and idle:
+            self.ring_size = value & RING_INDEX_MASK
+            self.ring_head = 0
+            self.ring_tail = 0
+            self.fetch_index = 0
+        elif offset == REG_RING_HEAD:
+            if value & RING_INDEX_MASK < self.ring_size:
+                self.ring_head = value & RING_INDEX_MASK
+        elif offset == REG_IRQ_STATUS:
+            self.irq_status &= ~value & IRQ_MASK
+        elif offset == REG_IRQ_ENABLE:
+            self.irq_enable = value & IRQ_MASK
+        elif offset == REG_PERF_CTRL and value & 1:
+            self.perf_jobs = 0
+            self.perf_acc_adds = 0
+            self.acc_adds_known = True
+            self.timing_known = True
+        return False
+
+    # jobs
+
+    def pending(self):
+        return bool(self.enable) and self.fetch_index != self.ring_head
+
+    def next_job(self):
+        """Ring index and descriptor address of the job the block fetches next, or None."""
+        if not self.pending():
+            return None
+        return self.fetch_index, self.descriptor_address(self.fetch_index)
+
+    def run_next(self):
+        index, address = self.next_job()
+        outcome = self.build.evaluate_job(self.memory, address)
+        self.finish_job(index, outcome)
+        return index, outcome
+
+    def run(self):
+        """Run every queued job that has no bus error and is not aborted, in ring order."""
+        finished = []
+        while self.pending():
+            finished.append(self.run_next())
+        return finished
+
+    def finish_job(self, index, outcome, err_addr=0):
+        """Record a job whose status write returned OKAY, with an outcome that may come from the testbench."""
+        address = self.descriptor_address(index)
+        descriptor = parse_descriptor(self.memory.read_bytes(address, DESC_BYTES))
+        self.build.write_result(self.memory, address, outcome)
+        self.memory.write_bytes(address + 4, status_bytes(outcome.status, err_addr, outcome.err_index))
+        code = outcome.status & 0xF
+        if code == AXI_ERROR:
+            fields = unpack_status(outcome.status)
+            self.jerr_info = fields["channel"] | fields["resp"] << 1 | index << 16
+            self.jerr_addr = err_addr
+        if code == DONE:
+            self.perf_acc_adds = (self.perf_acc_adds + outcome.acc_adds) & ((1 << 64) - 1)
+            if descriptor["irq"]:
+                self.irq_status |= IRQ_JOB_DONE
+        else:
+            self.acc_adds_known = False
+            self.irq_status |= IRQ_JOB_ERROR
+        self.timing_known = False
+        self.last_status = outcome.status
+        self.last_index = index
+        self.perf_jobs = (self.perf_jobs + 1) & 0xFFFFFFFF
+        self.fetch_index = (index + 1) % self.ring_size
+        self.ring_tail = self.fetch_index
+
+    def queue_error(self, channel, resp, index, outcome=None):
+        """A descriptor fetch (channel 0) or status write (channel 1) of ring entry index failed.
+
+        For a failed status write, outcome is the job's, whose result was written before its status.
+        """
+        if outcome is not None:
+            self.build.write_result(self.memory, self.descriptor_address(index), outcome)
+        self.enable = 0
+        self.queue_error_flag = 1
+        self.irq_status |= IRQ_QUEUE_ERROR
+        self.qerr_info = channel | resp << 1 | index << 16
+        self.qerr_addr = self.descriptor_address(index)
+        self.fetch_index = self.ring_tail
+        self.timing_known = False
