@@ -40,11 +40,21 @@ it computes the following:
 - The byte layouts of points, scalars, results, descriptors and the
   status write, and a whole job run on a sparse memory, which writes the
   result and the status into that memory.
+- The registers, the descriptor ring and the interrupt in job order
+  (``Block``). It gives reset values, access types, ``o_pslverr`` for
+  unmapped offsets, the ring configuration lock, ``RING_TAIL``,
+  ``LAST_STATUS``, ``LAST_INDEX``, ``PERF_JOBS``, ``PERF_ACC_ADDS``,
+  ``IRQ_STATUS``, ``o_irq``, ``JERR`` and ``QERR``.
 
-The model leaves bus errors, aborts, the descriptor ring, the registers
-other than the build registers, the interrupt and the other performance
-counters to the top-level testbench. Every result that it writes is its
-own representative, so a testbench compares results projectively.
+``Block`` has no cycle timing. It takes every register access to fall
+while no job is in flight, and it reads as None every counter whose value
+depends on timing once a job has run (cycles, additions, stalls and
+retries), as well as ``PERF_ACC_ADDS`` after a job that did not end with
+DONE. Bus errors and aborts land where memory timing puts them, so the
+testbench reports them to the model, which then gives the status word,
+the error registers and the ring state that follow. Every result that the
+model writes is its own representative, so a testbench compares results
+projectively.
 
 Test curves
 ~~~~~~~~~~~
@@ -129,6 +139,17 @@ before they are compared with it.
    * - Descriptor rules, canonical checks with stray bits in both beats,
        status words and ``ERR_INDEX``, odd N
      - the Descriptor format, Memory formats and Job outcomes sections
+   * - Register offsets, the ID value, build register fields, control,
+       status and interrupt bits, outcome codes, status word and
+       descriptor layouts, default parameters, q, r, q_t and the derived
+       values
+     - the tables and text of the specification, read by the tests, and
+       the offsets and codes of ``sw/bnt_msm_regs.h``
+   * - Register reset values, unmapped offsets, read-only writes, ring
+       lock, ring wrap, interrupt bits, queue errors on the fetch and the
+       status write, finishing with a bus error or an abort
+     - the Registers, Descriptor ring, Abort and queue errors and
+       Interrupt sections
 
 The run on the final version of this suite passed 97 of 97 tests in about
 9 s (``make test-msm-model``).
@@ -151,3 +172,7 @@ result check take the reading given here.
   infinity, and a point offends even when its scalar is zero.
 - ``PERF_ACC_ADDS`` is fixed by the specification only for a job that
   ends with DONE, and the model gives that count only.
+- The address of a failed status write in ``QERR_ADDR`` is taken to be the
+  descriptor's own address, because the write is one beat to the
+  descriptor with strobes on bytes 4 to 19. A failed descriptor fetch
+  records the same address.
