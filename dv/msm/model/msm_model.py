@@ -822,7 +822,8 @@ IRQ_MASK = 0x7
 class Block:
     """Registers, descriptor ring and jobs of one engine, in job order without cycle timing.
 
-    Every access is taken to fall while no job is in flight. A register whose value depends on
+    Every access is taken to fall while no job is in flight, so the fetch index is always
+    RING_TAIL. A register whose value depends on
     timing reads as None. Bus errors and aborts are applied by the testbench through finish_job and
     queue_error, because where they land depends on timing.
     """
@@ -839,7 +840,6 @@ class Block:
         self.ring_size = 0
         self.ring_head = 0
         self.ring_tail = 0
-        self.fetch_index = 0
         self.irq_status = 0
         self.irq_enable = 0
         self.last_status = 0
@@ -918,7 +918,6 @@ class Block:
             self.ring_size = value & RING_INDEX_MASK
             self.ring_head = 0
             self.ring_tail = 0
-            self.fetch_index = 0
         elif offset == REG_RING_HEAD:
             if value & RING_INDEX_MASK < self.ring_size:
                 self.ring_head = value & RING_INDEX_MASK
@@ -936,13 +935,13 @@ class Block:
     # jobs
 
     def pending(self):
-        return bool(self.enable) and self.fetch_index != self.ring_head
+        return bool(self.enable) and self.ring_tail != self.ring_head
 
     def next_job(self):
         """Ring index and descriptor address of the job the block fetches next, or None."""
         if not self.pending():
             return None
-        return self.fetch_index, self.descriptor_address(self.fetch_index)
+        return self.ring_tail, self.descriptor_address(self.ring_tail)
 
     def run_next(self):
         index, address = self.next_job()
@@ -953,7 +952,9 @@ class Block:
     def run(self):
         """Run every queued job that has no bus error and is not aborted, in ring order."""
         finished = []
-        while self.pending():
+        for _ in range(self.ring_size):
+            if not self.pending():
+                break
             finished.append(self.run_next())
         return finished
 
@@ -979,8 +980,7 @@ class Block:
         self.last_status = outcome.status
         self.last_index = index
         self.perf_jobs = (self.perf_jobs + 1) & 0xFFFFFFFF
-        self.fetch_index = (index + 1) % self.ring_size
-        self.ring_tail = self.fetch_index
+        self.ring_tail = (index + 1) % self.ring_size
 
     def queue_error(self, channel, resp, index, outcome=None):
         """A descriptor fetch (channel 0) or status write (channel 1) of ring entry index failed.
@@ -994,5 +994,4 @@ class Block:
         self.irq_status |= IRQ_QUEUE_ERROR
         self.qerr_info = channel | resp << 1 | index << 16
         self.qerr_addr = self.descriptor_address(index)
-        self.fetch_index = self.ring_tail
         self.timing_known = False

@@ -79,7 +79,7 @@ def test_ring_registers_locked_while_enabled():
     assert not block.write(mm.REG_RING_HEAD, 8)
     assert block.read(mm.REG_RING_HEAD)[0] == 3
     block.enable = 1
-    block.fetch_index = block.ring_head
+    block.ring_tail = block.ring_head
     block.write(mm.REG_RING_SIZE, 4)
     block.write(mm.REG_RING_BASE_LO, 0x80)
     block.write(mm.REG_RING_BASE_HI, 1)
@@ -110,6 +110,9 @@ def test_interrupt_registers():
     assert block.read(mm.REG_IRQ_ENABLE)[0] == 4 and block.irq()
     block.write(mm.REG_IRQ_STATUS, 4)
     assert block.read(mm.REG_IRQ_STATUS)[0] == 3 and not block.irq()
+    block.irq_status = 7
+    block.write(mm.REG_IRQ_STATUS, 0xFFFFFFF9)
+    assert block.read(mm.REG_IRQ_STATUS)[0] == 6
 
 
 def test_ring_of_jobs():
@@ -198,15 +201,16 @@ def test_finish_with_bus_error_and_abort():
     result_before = block.memory.read_bytes(0x10C000, 192)
 
     index, address = block.next_job()
-    block.finish_job(index, mm.JobOutcome(mm.status_word(mm.AXI_ERROR, 0, mm.RESP_SLVERR)), err_addr=0x100040)
-    assert block.memory.read_bytes(address + 4, 16) == mm.status_bytes(mm.status_word(mm.AXI_ERROR, 0, 2), 0x100040)
-    assert block.read(mm.REG_JERR_INFO)[0] == 2 << 1
-    assert block.read(mm.REG_JERR_ADDR_LO)[0] == 0x100040
-
-    index, address = block.next_job()
     block.finish_job(index, mm.JobOutcome(mm.status_word(mm.ABORTED)))
     assert block.read(mm.REG_LAST_STATUS)[0] == mm.ABORTED
     assert block.memory.read_bytes(0x10C000, 192) == result_before
+
+    index, address = block.next_job()
+    block.finish_job(index, mm.JobOutcome(mm.status_word(mm.AXI_ERROR, 1, mm.RESP_SLVERR)), err_addr=0x11C000)
+    assert block.memory.read_bytes(address + 4, 16) == mm.status_bytes(mm.status_word(mm.AXI_ERROR, 1, 2), 0x11C000)
+    assert block.read(mm.REG_JERR_INFO)[0] == 1 | 2 << 1 | 1 << 16
+    assert block.read(mm.REG_JERR_ADDR_LO)[0] == 0x11C000
+    assert block.read(mm.REG_LAST_INDEX)[0] == 1
     assert block.read(mm.REG_IRQ_STATUS)[0] == mm.IRQ_JOB_ERROR
 
 
