@@ -64,3 +64,14 @@ LINT_VERILATOR_TOP = $(LINT_VERILATOR_UNIT) --top-module $(1)
 LINT_SLANG_TOP = $(LINT_SLANG_UNIT) --top $(1)
 ELAB_LINT_TOP = $(SYNTH_TOOL) lint --top $(1) --rules chip --no-latches \
   --empty-blackboxes --ours $(ELAB_MACROS)
+
+# MSM engine's top level, filled in per case by dv/run_top.py
+MSM_TOP_SIM_RUN = $(SIM_TOOL) sim -F rtl/msm.f -f dv/msm/tb/tb.f --top tb_msm_top \
+  --seed {seed} --two-state=random:{seed} --two-state-module bnt_msm_top --threads 1 \
+  --cache {build} {params} +script={script} +max_cycles={max_cycles}
+
+MSM_TOP_VLT_BUILD = $(VERILATOR) --binary --timing --assert -Wno-fatal -O2 \
+  --x-assign unique --x-initial unique -F rtl/msm.f -f dv/msm/tb/tb.f \
+  --top-module tb_msm_top {params} -Mdir {build} -o Vtb_msm_top
+MSM_TOP_VLT_RUN = {build}/Vtb_msm_top +verilator+seed+{seed} +verilator+rand+reset+2 \
+  +script={script} +max_cycles={max_cycles}
