@@ -14,10 +14,12 @@ SIM_RUN = $(SIM_TOOL) sim --top $(1) --seed $(3) --two-state=random:$(3) \
 # $(call SIM_PLAIN,top,seed) followed by files, -G and plusargs
 SIM_PLAIN = $(SIM_TOOL) sim --top $(1) --seed $(2)
 
-# top-level runs, filled in per case by dv/run_top.py
+# top-level runs, filled in per case by dv/run_top.py, on TOP_SIM_THREADS threads when given
+TOP_SIM_THREADS ?=
 TOP_SIM_BUILD =
 TOP_SIM_RUN = $(SIM_TOOL) sim -F rtl/bnt.f -f dv/tb/tb.f --top tb_top \
   --seed {seed} --two-state=random:{seed} --two-state-module bnt_top \
+  $(if $(TOP_SIM_THREADS),--threads $(TOP_SIM_THREADS)) \
   --cache {build} {params} +script={script} +max_cycles={max_cycles}
 
 TOP_VLT_BUILD = $(VERILATOR) --binary --timing --assert -Wno-fatal -O2 \
