@@ -396,12 +396,15 @@ LONG_BUILD_sim = $(TOP_SIM_BUILD)
 LONG_RUN_sim = $(TOP_SIM_RUN)
 LONG_BUILD_verilator = $(TOP_VLT_LONG_BUILD)
 LONG_RUN_verilator = $(TOP_VLT_LONG_RUN)
-LONG_RUN = $(PYTHON) dv/run_top.py --cases dv/tests/cases/long --out $(LONG_OUT) --jobs $(LONG_JOBS) --seed $(SEED) \
-  --timeout $(LONG_TIMEOUT) --gen "$(PYTHON) dv/model/long_case.py {case} {out}" \
+LONG_OUT_FOLDER =
+LONG_GEN_OPTIONS =
+LONG_RUN = $(PYTHON) dv/run_top.py --cases dv/tests/cases/long --out $(LONG_OUT)$(LONG_OUT_FOLDER) --jobs $(LONG_JOBS) \
+  --seed $(SEED) --timeout $(LONG_TIMEOUT) --gen "$(PYTHON) dv/model/long_case.py $(LONG_GEN_OPTIONS) {case} {out}" \
   --build "$(LONG_BUILD_$(LONG_SIM))" --run "$(LONG_RUN_$(LONG_SIM)) +progress=$(LONG_PROGRESS)"
 
 .PHONY: test-long-2p24 test-long-2p24-w64 test-long-2p20-w256 test-long-2p21-coset test-long-2p20-coset-perf \
-  test-long-2p24-coset-l0-w64 test-long-2p16-coset-l0-w64 test-long-3pass
+  test-long-2p24-coset-l0-w64 test-long-2p24-coset-l0-w64-inverse test-long-2p24-coset-l0-w64-forward \
+  test-long-2p16-coset-l0-w64 test-long-3pass
 
 test-long-2p24:
 	$(LONG_RUN) --max-cycles 1000000000 --only long_2p24
@@ -420,6 +423,30 @@ test-long-2p20-coset-perf:
 
 test-long-2p24-coset-l0-w64:
 	$(LONG_RUN) --max-cycles 1000000000 --only long_2p24_coset_l0_w64
+
+# The two jobs of test-long-2p24-coset-l0-w64 as two runs that can go at once, each in its own
+# folder and on LONG_THREADS threads. Both are checked against the inverse transform of the
+# seeded source computed by dv/model/ntt_inverse.c.
+NTT_INVERSE := $(BUILD)/model/ntt_inverse
+LONG_THREADS ?= 2
+LONG_HALVES := test-long-2p24-coset-l0-w64-inverse test-long-2p24-coset-l0-w64-forward
+
+$(NTT_INVERSE): dv/model/ntt_inverse.c
+	mkdir -p $(dir $@)
+	$(CC) -std=gnu11 -O2 -Wall -Wextra -o $@ $<
+
+$(LONG_HALVES): $(NTT_INVERSE)
+$(LONG_HALVES): LONG_GEN_OPTIONS = --reference $(NTT_INVERSE)
+$(LONG_HALVES): TOP_SIM_THREADS = $(LONG_THREADS)
+$(LONG_HALVES): VLT_THREADS = $(LONG_THREADS)
+test-long-2p24-coset-l0-w64-inverse: LONG_OUT_FOLDER = /2p24-coset-inverse
+test-long-2p24-coset-l0-w64-forward: LONG_OUT_FOLDER = /2p24-coset-forward
+
+test-long-2p24-coset-l0-w64-inverse:
+	$(LONG_RUN) --max-cycles 500000000 --only long_2p24_coset_l0_w64_inverse
+
+test-long-2p24-coset-l0-w64-forward:
+	$(LONG_RUN) --max-cycles 500000000 --only long_2p24_coset_l0_w64_forward
 
 # the same kind of job at 2^16 points and LOG_ONCHIP 8, which ends in minutes
 test-long-2p16-coset-l0-w64:

@@ -3,6 +3,7 @@
 import json
 import os
 import random
+import subprocess
 import sys
 
 import numpy as np
@@ -70,6 +71,18 @@ def evaluate_reversed(values, fld, point):
     return total % p
 
 
+def inverse_samples(seed, n, fld, w, g, picks, layout):
+    """Elements picks of the inverse job with root w and generator g on the seeded source."""
+    p = fld.p
+    if layout:
+        values = seeded_elements(seed, 0, n, fld)
+        sums = [evaluate_reversed(values, fld, pow(w, i, p)) for i in picks]
+    else:
+        sums = evaluate(seed, n, fld, [pow(w, i, p) for i in picks])
+    n_inv = pow(n, -1, p)
+    return [n_inv * pow(g, i, p) * total % p for i, total in zip(picks, sums)]
+
+
 def beat_hex(value):
     return "%0128x" % value
 
@@ -96,9 +109,13 @@ class LongCase:
       perf         print the performance counters after the main job (default false)
       min_utilization  lane utilization of the main job in percent, checked when given
       wait_cycles  time-out of every wait
+      reference    "check" compares the whole output of an inverse main job with the file that
+                   the reference program writes, and "source" loads that file, the inverse of
+                   the seeded source, as the source of a forward main job run in place and
+                   checks the result against the seeded source (layout 0 only)
     """
 
-    def __init__(self, case, name):
+    def __init__(self, case, name, program=None, outdir="."):
         self.case = case
         self.name = name
         build = case["build"]
@@ -111,6 +128,17 @@ class LongCase:
         self.lines = []
         self.descriptors = []
         self.mem = bm.Memory()
+        self.program = program
+        self.reference_path = os.path.abspath(os.path.join(outdir, name + ".hex"))
+
+    def write_reference(self, log_n, w, g):
+        """Inverse transform of the seeded source by the reference program, root w and
+        generator g in plain form."""
+        if not self.program:
+            raise SystemExit("long_case: the case needs --reference PROGRAM")
+        command = [self.program, "%x" % self.fld.p, str(self.fld.width), str(log_n), str(self.case["seed"]),
+                   "%x" % w, "%x" % g, self.reference_path]
+        subprocess.run(command, check=True)
 
     def emit(self, *tokens):
         self.lines.append(" ".join(str(t) for t in tokens))
@@ -156,15 +184,30 @@ class LongCase:
         length = bm.SLOT_BYTES * n
         rng = random.Random(seed)
 
+        reference = case.get("reference")
+        main = case.get("job", {})
+        kind = main.get("type", "forward")
+        opcode = bm.OP_INVERSE if kind == "inverse" else bm.OP_FORWARD
+        layout = main.get("layout", 1)
+        coset = main.get("coset", 0)
+        if reference not in (None, "check", "source"):
+            raise SystemExit("long_case: reference must be check or source")
+        if reference and (layout or opcode != (bm.OP_INVERSE if reference == "check" else bm.OP_FORWARD)):
+            raise SystemExit("long_case: a reference check needs an inverse job, and a reference source "
+                             "a forward job, in layout 0")
+        from_reference = reference == "source"
+
         self.emit("config", *case["config"])
-        self.emit("region", "%x" % BIG_SRC, "%x" % length)
+        if not from_reference:
+            self.emit("region", "%x" % BIG_SRC, "%x" % length)
         self.emit("region", "%x" % BIG_DST, "%x" % length)
-        self.emit("fill", "%x" % BIG_SRC, n, seed)
-        self.emit("# the seeded sequence agrees with the generator")
-        for index, value in zip(range(4), seeded_elements(seed, 0, 4, fld)):
-            self.slot_check(BIG_SRC + bm.SLOT_BYTES * index, value)
-        for index in (n // 2, n - 1):
-            self.slot_check(BIG_SRC + bm.SLOT_BYTES * index, seeded_elements(seed, index, 1, fld)[0])
+        if not from_reference:
+            self.emit("fill", "%x" % BIG_SRC, n, seed)
+            self.emit("# the seeded sequence agrees with the generator")
+            for index, value in zip(range(4), seeded_elements(seed, 0, 4, fld)):
+                self.slot_check(BIG_SRC + bm.SLOT_BYTES * index, value)
+            for index in (n // 2, n - 1):
+                self.slot_check(BIG_SRC + bm.SLOT_BYTES * index, seeded_elements(seed, index, 1, fld)[0])
 
         caps = self.lanes | self.log_onchip << 8 | self.max_log_n << 16
         self.emit("apbr", "%x" % bm.REG_CAPS, "%x" % caps, "ffffffff")
@@ -181,12 +224,23 @@ class LongCase:
             for index, value in enumerate(bm.forward(fld, small, w)):
                 self.slot_check(SMALL_DST + bm.SLOT_BYTES * index, value)
 
-        main = case.get("job", {})
-        kind = main.get("type", "forward")
-        opcode = bm.OP_INVERSE if kind == "inverse" else bm.OP_FORWARD
-        layout = main.get("layout", 1)
-        coset = main.get("coset", 0)
-        desc, w, g = self.descriptor(opcode, log_n, BIG_SRC, BIG_DST, layout, coset)
+        count = case.get("samples", 4)
+        picks = [0, 1, n - 1][:count]
+        while len(picks) < count:
+            k = rng.randrange(n)
+            if k not in picks:
+                picks.append(k)
+        p = fld.p
+
+        source = BIG_DST if from_reference else BIG_SRC
+        desc, w, g = self.descriptor(opcode, log_n, source, BIG_DST, layout, coset)
+        if from_reference:
+            w_inv, g_inv = fld.inverse(w), fld.inverse(g)
+            self.write_reference(log_n, w_inv, g_inv)
+            self.emit("loadfile", "%x" % BIG_DST, n, self.reference_path)
+            self.emit("# the loaded inverse of the seeded source agrees with direct evaluation")
+            for place, value in zip(picks, inverse_samples(seed, n, fld, w_inv, g_inv, picks, 0)):
+                self.slot_check(BIG_DST + bm.SLOT_BYTES * place, value)
         if case.get("perf"):
             self.emit("apbw", "%x" % bm.REG_PERF_CTRL, "1")
         self.run_job(kind, desc)
@@ -197,29 +251,25 @@ class LongCase:
         if "min_utilization" in case:
             self.emit("utilization", case["min_utilization"])
 
-        count = case.get("samples", 4)
-        picks = [0, 1, n - 1][:count]
-        while len(picks) < count:
-            k = rng.randrange(n)
-            if k not in picks:
-                picks.append(k)
-        p = fld.p
+        if from_reference:
+            self.emit("# the forward job returns the seeded source")
+            self.emit("checkfill", "%x" % BIG_DST, n, seed)
+            self.emit("end")
+            return
         if opcode == bm.OP_FORWARD:
             outputs = evaluate(seed, n, fld, [g * pow(w, k, p) % p for k in picks])
             self.emit("# sampled outputs, X[k] at element %s" % ("rev(k)" if layout else "k"))
             places = [bm.bit_reverse(k, log_n) if layout else k for k in picks]
         else:
-            if layout:
-                values = seeded_elements(seed, 0, n, fld)
-                sums = [evaluate_reversed(values, fld, pow(w, i, p)) for i in picks]
-            else:
-                sums = evaluate(seed, n, fld, [pow(w, i, p) for i in picks])
-            n_inv = pow(n, -1, p)
-            outputs = [n_inv * pow(g, i, p) * total % p for i, total in zip(picks, sums)]
+            outputs = inverse_samples(seed, n, fld, w, g, picks, layout)
             self.emit("# sampled outputs, x[i] at element i")
             places = picks
         for place, value in zip(places, outputs):
             self.slot_check(BIG_DST + bm.SLOT_BYTES * place, value)
+        if reference == "check":
+            self.write_reference(log_n, w, g)
+            self.emit("# every output against the reference program")
+            self.emit("checkfile", "%x" % BIG_DST, n, self.reference_path)
 
         if case.get("round_trip", case.get("inverse")):
             opposite = bm.OP_FORWARD if opcode == bm.OP_INVERSE else bm.OP_INVERSE
@@ -251,10 +301,15 @@ class LongCase:
             build["lanes"], build["log_onchip"], build["field_w"], self.fld.p)
 
 
-USAGE = "usage: long_case.py CASE.json OUTDIR   writes OUTDIR/NAME.script and NAME.script.params\n"
+USAGE = ("usage: long_case.py [--reference PROGRAM] CASE.json OUTDIR   writes OUTDIR/NAME.script and "
+         "NAME.script.params, and with a reference OUTDIR/NAME.hex\n")
 
 
 def main(argv):
+    program = None
+    if len(argv) == 5 and argv[1] == "--reference":
+        program = os.path.abspath(argv[2])
+        argv = argv[:1] + argv[3:]
     if len(argv) != 3:
         sys.stderr.write(USAGE)
         return 2
@@ -262,7 +317,8 @@ def main(argv):
     name = os.path.splitext(os.path.basename(path))[0]
     with open(path) as handle:
         case = json.load(handle)
-    generator = LongCase(case, name)
+    os.makedirs(outdir, exist_ok=True)
+    generator = LongCase(case, name, program, outdir)
     generator.generate()
     os.makedirs(outdir, exist_ok=True)
     script_path = os.path.join(outdir, name + ".script")

@@ -489,6 +489,56 @@ module tb_top #(
     else fail_check($sformatf("checkfill %h: %0d of %0d elements differ", base, mismatches, count));
   endfunction
 
+  // vectors from a file, one element a line in hex
+  function automatic void load_file(addr_t base, longint unsigned count, string path);
+    int file = $fopen(path, "r");
+    logic [SLOT_BITS-1:0] value;
+    if (file == 0) begin
+      fail_check({"loadfile: cannot open ", path});
+      return;
+    end
+    for (longint unsigned i = 0; i < count; i++) begin
+      addr_t addr = base + addr_t'(i << SLOT_SHIFT);
+      beat_t beat = u_mem.peek(addr);
+      if ($fscanf(file, "%h", value) != 1) begin
+        fail_check($sformatf("loadfile %s: %0d of %0d elements read", path, i, count));
+        break;
+      end
+      beat[addr[BEAT_SHIFT-1]*SLOT_BITS+:SLOT_BITS] = value;
+      u_mem.preload(addr, beat);
+    end
+    $fclose(file);
+  endfunction
+
+  function automatic void check_file(addr_t base, longint unsigned count, string path);
+    int file = $fopen(path, "r");
+    longint unsigned mismatches = 0;
+    logic [SLOT_BITS-1:0] expect_value;
+    if (file == 0) begin
+      fail_check({"checkfile: cannot open ", path});
+      return;
+    end
+    for (longint unsigned i = 0; i < count; i++) begin
+      addr_t addr = base + addr_t'(i << SLOT_SHIFT);
+      beat_t beat = u_mem.peek(addr);
+      logic [SLOT_BITS-1:0] value = beat[addr[BEAT_SHIFT-1]*SLOT_BITS+:SLOT_BITS];
+      if ($fscanf(file, "%h", expect_value) != 1) begin
+        $fclose(file);
+        fail_check($sformatf("checkfile %s: %0d of %0d elements read", path, i, count));
+        return;
+      end
+      if (value !== expect_value) begin
+        if (mismatches < longint'(REPORTED_MISMATCHES))
+          $display("tb: line %0d: element %0d at %h expected %h seen %h", line_number, i, addr,
+                   expect_value, value);
+        mismatches++;
+      end
+    end
+    $fclose(file);
+    if (mismatches == 0) pass_check();
+    else fail_check($sformatf("checkfile %h: %0d of %0d elements differ", base, mismatches, count));
+  endfunction
+
   function automatic bit aligned(addr_t addr);
     return addr[BEAT_SHIFT-1:0] == '0;
   endfunction
@@ -804,6 +854,15 @@ module tb_top #(
         if (!ok) fail_check({"bad line: ", tokens_text(tokens)});
         else if (command == "fill") fill_seeded(addr_t'(hex[0]), number[0], 32'(number[1]));
         else check_seeded(addr_t'(hex[0]), number[0], 32'(number[1]));
+      end
+
+      "loadfile", "checkfile": begin
+        ok = tokens.size() == 4 && parse_hex(tokens[1], AXI_ADDR_W, hex[0]) &&
+            parse_dec(tokens[2], number[0]) &&
+            (addr_t'(hex[0]) & ((addr_t'(1) << SLOT_SHIFT) - 1)) == '0;
+        if (!ok) fail_check({"bad line: ", tokens_text(tokens)});
+        else if (command == "loadfile") load_file(addr_t'(hex[0]), number[0], tokens[3]);
+        else check_file(addr_t'(hex[0]), number[0], tokens[3]);
       end
 
       "show64": begin
