@@ -35,7 +35,7 @@ RAM_MACRO_OPTIONS := +define+BNT_RAM_MACROS -F dv/macros/macros.f
 # top-level cases, all when empty, and those run under Verilator as well
 TOP_CASES ?=
 # Four-step cases of the full build that take over 100 s of CPU each. They leave CI to keep it
-# near ten minutes on 8 cores, and make test-release runs them before a release.
+# within its half hour on 8 cores, and make test-release runs them before a release.
 RELEASE_CASES := fs_full_2p13 fs_full_2p16 fs_coset_full_2p13 fs_l0_full_2p13 \
   fs_sweep_o8_w256_l4 fs_sweep_o12_w256_l4 pw_s3_w256_o12_l4
 VERILATOR_CASES ?= sweep_w16_o6_l1 interrupt non_canonical_w16 bad_root_w16 axi_write_error
