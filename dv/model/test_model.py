@@ -2,6 +2,7 @@ import json
 import os
 import random
 import re
+import subprocess
 
 import galois
 import pytest
@@ -796,3 +797,57 @@ def test_abort_idle_and_repeat():
     start = lines.index("poll 14 10 70 400000")
     assert lines[start + 1 : start + 4] == ["idle 37", "apbw 10 2", "apbw 10 2"]
     assert any(line.startswith("checkany ") for line in lines)
+
+
+@pytest.fixture(scope="module")
+def ntt_inverse(tmp_path_factory):
+    source = os.path.join(os.path.dirname(os.path.abspath(__file__)), "ntt_inverse.c")
+    program = str(tmp_path_factory.mktemp("ntt_inverse") / "ntt_inverse")
+    subprocess.run([os.environ.get("CC", "cc"), "-std=gnu11", "-O2", "-Wall", "-Wextra", "-Werror", "-o", program,
+                    source], check=True)
+    return program
+
+
+@pytest.mark.parametrize("width", SMALL_WIDTHS)
+@pytest.mark.parametrize("log_n", [1, 2, 5, 8])
+@pytest.mark.parametrize("coset", [0, 1])
+def test_ntt_inverse_matches_model(ntt_inverse, tmp_path, width, log_n, coset):
+    fld = field(width)
+    n = 1 << log_n
+    w = fld.inverse(fld.root_of_unity(n))
+    g = fld.inverse(fld.nonresidue()) if coset else 1
+    path = tmp_path / "inverse.hex"
+    subprocess.run([ntt_inverse, "%x" % fld.p, str(width), str(log_n), "5", "%x" % w, "%x" % g, str(path)], check=True)
+    values = [int(line, 16) for line in path.read_text().split()]
+    assert values == bm.inverse(fld, long_case.seeded_elements(5, 0, n, fld), w, g)
+
+
+def test_ntt_inverse_rejects_bad_root(ntt_inverse, tmp_path):
+    fld = field(32)
+    root = fld.root_of_unity(1 << 4)
+    result = subprocess.run([ntt_inverse, "%x" % fld.p, "32", "5", "1", "%x" % root, "1", str(tmp_path / "x.hex")],
+                            capture_output=True)
+    assert result.returncode != 0
+
+
+@pytest.mark.parametrize("reference", ["check", "source"])
+def test_long_case_reference(ntt_inverse, tmp_path, reference):
+    kind = "inverse" if reference == "check" else "forward"
+    case = {"build": {"lanes": 4, "log_onchip": 4, "field_w": 64}, "config": [150, 20, 20, 1, 3], "seed": 9,
+            "log_n": 6, "job": {"type": kind, "layout": 0, "coset": 1}, "samples": 5, "reference": reference}
+    generator = long_case.LongCase(case, "long_small", ntt_inverse, str(tmp_path))
+    generator.generate()
+    fld = generator.fld
+    desc = generator.descriptors[0]
+    w = fld.from_mont(desc.root)
+    g = fld.from_mont(desc.coset_gen)
+    if kind == "forward":
+        w, g = fld.inverse(w), fld.inverse(g)
+    values = [int(line, 16) for line in (tmp_path / "long_small.hex").read_text().split()]
+    assert values == bm.inverse(fld, long_case.seeded_elements(9, 0, 64, fld), w, g)
+    lines = generator.script().split("\n")
+    command = "checkfile" if reference == "check" else "loadfile"
+    assert "%s %x 64 %s" % (command, long_case.BIG_DST, tmp_path / "long_small.hex") in lines
+    if reference == "source":
+        assert lines[-3:] == ["checkfill %x 64 9" % long_case.BIG_DST, "end", ""]
+        assert not any(line.startswith("fill ") for line in lines)
