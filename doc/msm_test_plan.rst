@@ -154,8 +154,8 @@ before they are compared with it.
 The run on the final version of this suite passed 97 of 97 tests in about
 9 s (``make test-msm-model``).
 
-Readings of the specification
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Readings of the specification in the model
+------------------------------------------
 
 The specification leaves the following points open. The model and its
 result check take the reading given here.
