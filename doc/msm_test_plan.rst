@@ -155,7 +155,7 @@ The run on the final version of this suite passed 97 of 97 tests in about
 9 s (``make test-msm-model``).
 
 Readings of the specification in the model
-------------------------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The specification leaves the following points open. The model and its
 result check take the reading given here.
