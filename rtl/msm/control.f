@@ -2,3 +2,4 @@
 bnt_msm_csr.sv
 bnt_msm_queue.sv
 bnt_msm_ctrl.sv
+bnt_msm_top.sv

@@ -1,0 +1,28 @@
+# MSM engine top level: lint of each shipped build, the design rule check, and the elaboration
+# check of the segment count
+
+MSM_BUILDS := full narrow
+msm_full_PARAMS :=
+msm_narrow_PARAMS := -GFIELD_W=64 "-GMODULUS=384'h3fffffffffffffc7" -GCURVE_B=2 \
+  "-GSCALAR_MODULUS=256'hfff1" -GWINDOW_BITS=4 -GWINDOWS_PER_PASS=2 -GREDUCE_SEGMENTS=2
+
+lint-msm-%:
+	$(call LINT_VERILATOR_TOP,bnt_msm_top) dv/lint/bnt_msm_top.vlt -F rtl/msm.f $(msm_$*_PARAMS)
+	$(call LINT_SLANG_TOP,bnt_msm_top) -F dv/lint/slang.f -F rtl/msm.f $(msm_$*_PARAMS)
+
+elab-msm: ELAB_MACROS := dv/lint/macro_ports.sv
+elab-msm:
+	$(call ELAB_LINT_TOP,bnt_msm_top) -F rtl/msm.f
+
+# more segments than buckets must stop elaboration with the reducer's message
+test-msm-segments-check:
+	mkdir -p $(BUILD)/msm-segments
+	! $(call LINT_SLANG_TOP,bnt_msm_top) -F dv/lint/slang.f -F rtl/msm.f $(msm_narrow_PARAMS) \
+	  -GREDUCE_SEGMENTS=16 > $(BUILD)/msm-segments/elab.log 2>&1
+	grep -q 'REDUCE_SEGMENTS' $(BUILD)/msm-segments/elab.log
+
+MSM_LINT += $(addprefix lint-msm-,$(MSM_BUILDS))
+MSM_ELAB += elab-msm
+MSM_UNIT_TESTS += test-msm-segments-check
+
+.PHONY: elab-msm test-msm-segments-check
