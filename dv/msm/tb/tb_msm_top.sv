@@ -346,7 +346,9 @@ module tb_msm_top #(
       && !axi_rready && !axi_bready && !irq)
   else begin
     tb_errors++;
-    $error("output high during reset");
+    $error("output high during reset: pready %b arvalid %b awvalid %b wvalid %b rready %b bready %b irq %b",
+           $sampled(pready), $sampled(axi_arvalid), $sampled(axi_awvalid), $sampled(axi_wvalid),
+           $sampled(axi_rready), $sampled(axi_bready), $sampled(irq));
   end
 
   // script commands, each called just after a rising edge and returning just after one
