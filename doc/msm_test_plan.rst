@@ -180,10 +180,9 @@ result check take the reading given here.
 Top-level testbench
 -------------------
 
-The MSM engine is verified at its ports against the MSM engine interface
-specification. The top-level testbench (``tb_msm_top``) connects
-``bnt_msm_top`` to the APB master and the AXI4 slave memory of the NTT
-engine's testbench. Each case is a JSON file in ``dv/msm/tests/cases``.
+The top-level testbench (``tb_msm_top``) connects ``bnt_msm_top`` to the
+APB master and the AXI4 slave memory of the NTT engine's testbench. Each
+case is a JSON file in ``dv/msm/tests/cases``.
 The case generator (``dv/msm/tb/msm_case.py``) turns a case into a script
 of memory loads, register accesses, waits and checks, with the memory
 images and expected results in hex files beside it, and takes every
@@ -471,6 +470,15 @@ before the script is written.
    * - ``noncanon_last_chunk``
      - an offending point and an offending odd scalar in the last partial
        chunk
+   * - ``noncanon_first_*``
+     - the kinds that the cases above place in a later job, each as the
+       only job after reset: a scalar of all ones, y of all ones, a bit
+       just above the infinity flag, a bit above y, infinity with y
+       nonzero, an odd scalar in the last partial chunk, and a scalar
+       below a point
+   * - ``noncanon_then_clean``
+     - a clean job right after a NON_CANONICAL job ends DONE with
+       ``ERR_INDEX`` 0
    * - ``read_error_points_slverr``, ``read_error_scalars_decerr``
      - SLVERR on points of a middle chunk, DECERR on scalars of the last
        chunk, each followed by a job of another size
