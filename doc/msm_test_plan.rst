@@ -490,8 +490,9 @@ before the script is written.
    * - ``abort_during``
      - abort in the second pass during accumulation
    * - ``abort_after_accumulation``
-     - abort after the last pass's reads, during reduction and
-       combination, at the default windows
+     - abort 3,000 cycles after the last pass's last point read, during
+       reduction and combination at the default windows, with
+       ``PERF_ACC_ADDS`` showing that every accumulation had been issued
    * - ``abort_result_write``
      - abort with the result write's response held back, ending ABORTED
        or DONE
@@ -588,8 +589,8 @@ Where the specification leaves a choice, the cases take the reading below.
   status. ``abort_result_write`` accepts either, and compares the result
   only for DONE.
 - ``PERF_ACC_ADDS`` is compared exactly only while every job since the
-  last clear ended with DONE. An aborted or failed job adds an unknown
-  part of its count.
+  last clear ended with DONE, or was aborted after its last accumulation.
+  Another aborted or failed job adds an unknown part of its count.
 - The ports must be low in every cycle that ``i_rst_n`` is low, the first
   one included, as in the NTT engine's testbench.
 - A write to ``RING_HEAD`` or ``RING_SIZE`` with reserved bits set writes
@@ -600,6 +601,9 @@ Where the specification leaves a choice, the cases take the reading below.
 - Whether a job whose status write failed sets ``IRQ_STATUS.JOB_DONE`` or
   ``JOB_ERROR`` is left open, so those bits are masked right after such a
   queue error.
+- The Method section's digits run from -(2^(c-1) - 1) to 2^(c-1), so a
+  digit of -2^(c-1) cannot occur. ``digits_half_window`` takes the window
+  value 2^(c-1) + 1 for the most negative digit.
 - A register write that is ignored (ring registers while enabled or busy,
   ``RING_HEAD`` not below ``RING_SIZE``) completes without ``PSLVERR``,
   because only unmapped offsets are given one.

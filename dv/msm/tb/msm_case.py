@@ -693,13 +693,19 @@ class Generator:
         self.apbw(CTRL, 2)
         self.enable = 0
         self.apbr(CTRL, 0)
+        exact = self.acc_exact
         self.complete(job, code=codes[0], status=mm.status_word(codes[0]))
         self.emit("statwait", self.status_writes, self.wait_cycles)
         self.emit("poll", "%x" % STATUS, 0, 1, 1000)
         self.emit("idle", 4)
         self.emit("delayclear")
         self.emit("unguard")
-        self.acc_exact = False
+        if step["when"] == "accumulated" and codes == [ABORTED]:
+            # every accumulation of the job was issued before the abort
+            self.acc_exact = exact
+            self.acc_adds += job.accumulations
+        else:
+            self.acc_exact = False
         if len(codes) > 1:
             self.check_job(job, codes)
             self.last_status = None
