@@ -75,5 +75,6 @@ MSM_TOP_SIM_RUN = $(SIM_TOOL) sim -F rtl/msm.f -f dv/msm/tb/tb.f --top tb_msm_to
 MSM_TOP_VLT_BUILD = $(VERILATOR) --binary --timing --assert -Wno-fatal -O2 \
   --x-assign unique --x-initial unique -F rtl/msm.f -f dv/msm/tb/tb.f \
   --top-module tb_msm_top {params} -Mdir {build} -o Vtb_msm_top
+# an assertion failure is counted and the run goes on, so that every check is reported
 MSM_TOP_VLT_RUN = {build}/Vtb_msm_top +verilator+seed+{seed} +verilator+rand+reset+2 \
-  +script={script} +max_cycles={max_cycles}
+  +verilator+error+limit+100 +script={script} +max_cycles={max_cycles}
