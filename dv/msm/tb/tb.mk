@@ -4,8 +4,9 @@ MSM_CASES := dv/msm/tests/cases
 MSM_TOP_CASES ?=
 MSM_VERILATOR_CASES ?= n17_odd registers bad_desc_scalars_32 read_error_points_slverr abort_during
 MSM_PERF_TIMEOUT ?= 7200
+MSM_KNOWN ?= dv/msm/known_failures.txt
 MSM_TOP_RUN = $(PYTHON) dv/run_top.py --gen "$(PYTHON) dv/msm/tb/msm_case.py {case} {out}" \
-  --known dv/msm/known_failures.txt --seed $(SEED)
+  --known $(MSM_KNOWN) --seed $(SEED)
 
 .PHONY: test-msm-top test-msm-top-384 test-msm-perf test-msm-top-verilator
 
@@ -23,6 +24,9 @@ test-msm-perf:
 	  --timeout $(MSM_PERF_TIMEOUT) \
 	  --run "$(MSM_TOP_SIM_RUN)"
 
+# Verilator's random start state leaves outputs high in the first cycle of reset, so its runs
+# keep their own list of known failures
+test-msm-top-verilator: MSM_KNOWN := dv/msm/known_failures_verilator.txt
 test-msm-top-verilator:
 	$(MSM_TOP_RUN) --cases $(MSM_CASES) --out $(BUILD)/msm-top-verilator --jobs $(TOP_JOBS) \
 	  --timeout $(CASE_TIMEOUT) \
