@@ -337,6 +337,11 @@ target.
      - ``MSM_VERILATOR_CASES`` under Verilator
 
 ``MSM_TOP_CASES`` names a subset of the cases of the first two targets.
+Only ``make test-msm-top`` is part of ``make test`` and CI. The full-width
+set takes about 1,100 s of CPU, more than CI can spare. The Verilator
+target reads its own list of known failures,
+``dv/msm/known_failures_verilator.txt``, and goes on past a failed
+assertion so that every check is reported.
 
 Builds
 ------
@@ -607,6 +612,109 @@ Where the specification leaves a choice, the cases take the reading below.
 - A register write that is ignored (ring registers while enabled or busy,
   ``RING_HEAD`` not below ``RING_SIZE``) completes without ``PSLVERR``,
   because only unmapped offsets are given one.
+
+Results
+-------
+
+The figures below come from the runs named, on the top level as
+integrated, with ``TOP_JOBS=2`` on a shared machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Cases
+     - Passed
+     - Known failures
+     - CPU time of the runs
+   * - ``make test-msm-top``
+     - 59
+     - 50
+     - 9
+     - 819 s
+   * - ``make test-msm-top-384``
+     - 7
+     - 6
+     - 1
+     - 1,114 s
+   * - ``make test-msm-perf``
+     - 2
+     - 2
+     - 0
+     - 112 s
+   * - ``make test-msm-top-verilator``
+     - 5
+     - 0
+     - 5
+     - 47 s, and a build of 1,792 s on one thread
+
+Under Verilator every other check of the five cases passed. Each fails
+only the three reset checks of the first clock edge, where the random
+start state leaves ``o_axi_awvalid`` and ``o_axi_bready`` high.
+
+``make test-msm-perf`` measured the following, with memory latency of 150
+cycles and ready stalls on 20% of cycles. The job cycles run from the
+descriptor fetch request to the status write response. The adder
+utilization target of the specification is set at N = 2^16, which was not
+run, so the figure at N = 4,096 is no measure of it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Job cycles
+     - ``PERF_ACC_ADDS`` / ``PERF_ACC_CYCLES``
+     - ``PERF_ADDS`` / ``PERF_CYCLES``
+     - ``PERF_RETRIES``
+   * - ``perf_n4096`` (c = 10, K = 4, S = 16, r)
+     - 207,328
+     - 106,331 / 138,111 = 0.770
+     - 134,583 / 207,332 = 0.649
+     - 5,526
+   * - ``perf_n2048_small_windows`` (c = 4, K = 2, S = 2)
+     - 178,566
+     - 8,537 / 173,326 = 0.049
+     - 8,673 / 178,569 = 0.049
+     - 4,269
+
+In both runs the five stall counters equalled the testbench's own counts
+(907 and 157 AR stall cycles, and no stall on R, W and B).
+
+Design findings
+---------------
+
+Each finding below is a case that fails against the specification. The
+cases stay in the suite and are listed in ``dv/msm/known_failures.txt``,
+so that CI does not fail on them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Expected
+     - Seen
+   * - ``noncanon_then_clean``
+     - the second job, with no offender, ends DONE (status 0x1,
+       ``ERR_INDEX`` 0) and writes its result
+     - status 0x3 with ``ERR_INDEX`` 0x40000004, the first job's offender,
+       and the result region untouched
+   * - ``noncanon_scalar``, ``noncanon_coordinate``,
+       ``noncanon_infinity``, ``noncanon_last_chunk``,
+       ``noncanon_outside_bits``, ``noncanon_two_offenders``,
+       ``w384/bls_non_canonical``
+     - every NON_CANONICAL job reports its own lowest offender
+     - the second (and fourth) job of the case reports the
+       ``ERR_INDEX`` of the job before it, and a clean job after a
+       NON_CANONICAL one ends NON_CANONICAL
+   * - ``reset_first_cycles``, ``reset_mid_job``
+     - ``o_axi_rready``, ``o_axi_bready`` and the valids low in every
+       cycle with ``i_rst_n`` low
+     - ``o_axi_rready`` and ``o_axi_bready`` high in the first cycle of
+       reset, and ``o_axi_wvalid`` when reset meets the result write
+
+The same non-canonical kinds pass as the only job after reset
+(``noncanon_first_*``), so the checks themselves work and the fault is in
+what a job carries over from the one before.
 
 Not tested
 ----------
