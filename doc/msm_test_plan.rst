@@ -182,13 +182,13 @@ Top-level testbench
 
 The top-level testbench (``tb_msm_top``) connects ``bnt_msm_top`` to the
 APB master and the AXI4 slave memory of the NTT engine's testbench. Each
-case is a JSON file in ``dv/msm/tests/cases``.
-The case generator (``dv/msm/tb/msm_case.py``) turns a case into a script
-of memory loads, register accesses, waits and checks, with the memory
-images and expected results in hex files beside it, and takes every
-expected value from the reference model (``dv/msm/model/msm_model.py``).
-A case passes when every check of its script passes and no bus rule,
-assertion or cycle watchdog fails.
+case is a JSON file in ``dv/msm/tests/cases``. The case generator
+(``dv/msm/tb/msm_case.py``) turns a case into a script of memory loads,
+register accesses, waits and checks, with the memory images and expected
+results in hex files beside it, and takes every expected value from the
+reference model (``dv/msm/model/msm_model.py``). A case passes when every
+check of its script passes and no bus rule, assertion or cycle watchdog
+fails.
 
 The testbench takes the block's seven parameters on the command line and
 passes them to ``bnt_msm_top``. It holds reset for eight cycles, then reads
