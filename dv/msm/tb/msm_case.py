@@ -56,7 +56,6 @@ BAD_DESC = 6
 OUTCOMES = {"DONE": DONE, "NON_CANONICAL": NON_CANONICAL, "AXI_ERROR": AXI_ERROR,
             "ABORTED": ABORTED, "BAD_DESC": BAD_DESC}
 SLVERR = 2
-DECERR = 3
 
 # interrupt bits
 JOB_DONE = 1
@@ -69,11 +68,9 @@ POINT_BYTES = 128
 SCALAR_BYTES = 32
 RESULT_BYTES = 192
 FULL_BEAT = (1 << 512) - 1
-STATUS_FIELDS = ((1 << 128) - 1) << 32
 ERR_ADDR_FIELD = ((1 << 64) - 1) << 64
 STATUS_CODE_FIELD = 0x7F << 32
 INFINITY_BIT = 384
-MAX_N = 1 << 26
 
 # first address of the job data, above every ring
 DATA_BASE = 0x1000000

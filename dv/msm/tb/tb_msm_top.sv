@@ -25,12 +25,10 @@ module tb_msm_top #(
   // point and result layout
   localparam int COORD_W = 384;
   localparam int WIDE_W = 2 * COORD_W;
-  localparam int INFINITY_BIT = 384;
   typedef logic [COORD_W-1:0] coord_t;
   typedef logic [WIDE_W-1:0] wide_t;
 
   // registers
-  localparam logic [APB_ADDR_W-1:0] CTRL = 12'h010;
   localparam logic [APB_ADDR_W-1:0] JERR_INFO = 12'h0b0;
   localparam logic [APB_ADDR_W-1:0] JERR_ADDR_LO = 12'h0b4;
   localparam logic [APB_ADDR_W-1:0] JERR_ADDR_HI = 12'h0b8;
