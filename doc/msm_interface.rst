@@ -582,7 +582,7 @@ form, so a coordinate x is held as x R mod q.
 A point with the infinity flag set is the identity and must have
 x = y = 0. Any other point must lie on the curve, which the block does not
 check. Every result coordinate is canonical, below q. The identity is
-returned with Z = 0 and X = 0. The projective representative of S depends
+returned with X = Z = 0 and Y nonzero. The projective representative of S depends
 on the order in which additions meet, which depends on memory timing, so
 results are compared projectively: (X1, Y1, Z1) equals (X2, Y2, Z2) when
 X1 Z2 = X2 Z1 and Y1 Z2 = Y2 Z1 modulo q, and two identities (Z = 0)
