@@ -51,6 +51,35 @@ test-msm-reduce-%:
 	grep -E '^perf: ' $(BUILD)/msm-reduce/$*/sim.log
 	grep -E '^reduce: [1-9][0-9]* passed, 0 failed$$' $(BUILD)/msm-reduce/$*/sim.log
 
+# The point adder on the test curve, against bucket sums, window results and the combination of
+# the reference model, compared projectively.
+ACCUM_PADD_FILES := rtl/bnt_pkg.sv -F rtl/mont_mul.f rtl/common/bnt_ram_1r1w.sv \
+  rtl/common/bnt_fifo.sv rtl/msm/bnt_msm_pkg.sv -F rtl/msm/arith.f -F rtl/msm/accum.f \
+  -F rtl/msm/reduce.f dv/msm/accum/tb_msm_group.sv +define+ACCUM_REAL_ADDER
+ACCUM_PADD_SCHED := --window-bits 6 --windows-per-pass 4
+ACCUM_PADD_REDUCE := --window-bits 4 --windows-per-pass 4 --reduce-segments 2
+
+test-msm-sched-padd:
+	mkdir -p $(BUILD)/msm-sched/padd
+	$(PYTHON) dv/msm/accum/accum_vectors.py sched --out $(BUILD)/msm-sched/padd --seed $(SEED) \
+	  $(ACCUM_PADD_SCHED)
+	$(call SIM_RUN,tb_msm_sched,bnt_msm_sched bnt_msm_buckets bnt_msm_padd,$(SEED)) \
+	  $(ACCUM_PADD_FILES) dv/msm/accum/tb_msm_sched.sv $(ACCUM_NARROW) -GCURVE_B=2 \
+	  -GWINDOW_BITS=6 -GWINDOWS_PER_PASS=4 +vectors=$(BUILD)/msm-sched/padd +seed=$(SEED) \
+	  > $(BUILD)/msm-sched/padd/sim.log 2>&1 || (tail -20 $(BUILD)/msm-sched/padd/sim.log; false)
+	grep -E '^sched: 1 passed, 0 failed$$' $(BUILD)/msm-sched/padd/sim.log
+
+test-msm-reduce-padd:
+	mkdir -p $(BUILD)/msm-reduce/padd
+	$(PYTHON) dv/msm/accum/accum_vectors.py reduce --out $(BUILD)/msm-reduce/padd --seed $(SEED) \
+	  $(ACCUM_PADD_REDUCE)
+	$(call SIM_RUN,tb_msm_reduce,bnt_msm_reduce bnt_msm_buckets bnt_msm_padd,$(SEED)) \
+	  $(ACCUM_PADD_FILES) dv/msm/accum/tb_msm_reduce.sv $(ACCUM_NARROW) -GCURVE_B=2 \
+	  -GWINDOW_BITS=4 -GWINDOWS_PER_PASS=4 -GREDUCE_SEGMENTS=2 +vectors=$(BUILD)/msm-reduce/padd \
+	  +seed=$(SEED) > $(BUILD)/msm-reduce/padd/sim.log 2>&1 || \
+	  (tail -20 $(BUILD)/msm-reduce/padd/sim.log; false)
+	grep -E '^reduce: [1-9][0-9]* passed, 0 failed$$' $(BUILD)/msm-reduce/padd/sim.log
+
 # the RAMs in the register-file macro models, in four states so that a read of the address being
 # written shows as unknown
 test-msm-sched-macros:
@@ -112,10 +141,11 @@ elab-msm-accum: ELAB_MACROS := dv/lint/macro_ports.sv
 elab-msm-accum:
 	$(foreach top,$(ACCUM_TOPS),$(call ELAB_LINT_TOP,$(top)) $(ACCUM_FILES) &&) true
 
-MSM_UNIT_TESTS += $(addprefix test-msm-sched-,$(SCHED_BUILDS) verilator macros) \
-  $(addprefix test-msm-reduce-,$(REDUCE_BUILDS) verilator macros segments-check)
+MSM_UNIT_TESTS += $(addprefix test-msm-sched-,$(SCHED_BUILDS) verilator macros padd) \
+  $(addprefix test-msm-reduce-,$(REDUCE_BUILDS) verilator macros padd segments-check)
 MSM_LINT += lint-msm-accum
 MSM_ELAB += elab-msm-accum
 
 .PHONY: lint-msm-accum elab-msm-accum test-msm-sched-verilator test-msm-reduce-verilator \
-  test-msm-sched-macros test-msm-reduce-macros test-msm-reduce-segments-check
+  test-msm-sched-macros test-msm-reduce-macros test-msm-reduce-segments-check \
+  test-msm-sched-padd test-msm-reduce-padd
