@@ -229,8 +229,8 @@ module bnt_msm_reduce_chains
   end
 
   // Arbitration takes the window group first, then the R additions and then the T additions of
-  // the chains. R first interleaves the two kinds once the sums come back in bursts, which keeps
-  // the adder full, and the T-first order leaves it idle for about a third of the first level.
+  // the chains. R first interleaves the two kinds when the sums of a round come back in a burst,
+  // which keeps the adder full. T first leaves it idle for part of every round.
   assign r_pick = pick(request_r, r_first_r);
   assign t_pick = pick(request_t, t_first_r);
 
