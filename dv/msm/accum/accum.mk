@@ -57,7 +57,6 @@ ACCUM_PADD_FILES := rtl/bnt_pkg.sv -F rtl/mont_mul.f rtl/common/bnt_ram_1r1w.sv 
   rtl/common/bnt_fifo.sv rtl/msm/bnt_msm_pkg.sv -F rtl/msm/arith.f -F rtl/msm/accum.f \
   -F rtl/msm/reduce.f dv/msm/accum/tb_msm_group.sv +define+ACCUM_REAL_ADDER
 ACCUM_PADD_SCHED := --window-bits 6 --windows-per-pass 4
-ACCUM_PADD_REDUCE := --window-bits 4 --windows-per-pass 4 --reduce-segments 2
 
 test-msm-sched-padd:
 	mkdir -p $(BUILD)/msm-sched/padd
@@ -69,16 +68,23 @@ test-msm-sched-padd:
 	  > $(BUILD)/msm-sched/padd/sim.log 2>&1 || (tail -20 $(BUILD)/msm-sched/padd/sim.log; false)
 	grep -E '^sched: 1 passed, 0 failed$$' $(BUILD)/msm-sched/padd/sim.log
 
-test-msm-reduce-padd:
-	mkdir -p $(BUILD)/msm-reduce/padd
-	$(PYTHON) dv/msm/accum/accum_vectors.py reduce --out $(BUILD)/msm-reduce/padd --seed $(SEED) \
-	  $(ACCUM_PADD_REDUCE)
+# reducer on the point adder: the smallest window, and the default window parameters
+REDUCE_PADD_BUILDS := c4k4s2 c10k4s16
+reduce_padd_c4k4s2_WINDOWS := 4 4 2
+reduce_padd_c10k4s16_WINDOWS := 10 4 16
+
+test-msm-reduce-padd-%:
+	mkdir -p $(BUILD)/msm-reduce/padd-$*
+	$(eval windows := $(reduce_padd_$*_WINDOWS))
+	$(PYTHON) dv/msm/accum/accum_vectors.py reduce --out $(BUILD)/msm-reduce/padd-$* --seed $(SEED) \
+	  --window-bits $(word 1,$(windows)) --windows-per-pass $(word 2,$(windows)) \
+	  --reduce-segments $(word 3,$(windows))
 	$(call SIM_RUN,tb_msm_reduce,bnt_msm_reduce bnt_msm_buckets bnt_msm_padd,$(SEED)) \
 	  $(ACCUM_PADD_FILES) dv/msm/accum/tb_msm_reduce.sv $(ACCUM_NARROW) -GCURVE_B=2 \
-	  -GWINDOW_BITS=4 -GWINDOWS_PER_PASS=4 -GREDUCE_SEGMENTS=2 +vectors=$(BUILD)/msm-reduce/padd \
-	  +seed=$(SEED) > $(BUILD)/msm-reduce/padd/sim.log 2>&1 || \
-	  (tail -20 $(BUILD)/msm-reduce/padd/sim.log; false)
-	grep -E '^reduce: [1-9][0-9]* passed, 0 failed$$' $(BUILD)/msm-reduce/padd/sim.log
+	  -GWINDOW_BITS=$(word 1,$(windows)) -GWINDOWS_PER_PASS=$(word 2,$(windows)) \
+	  -GREDUCE_SEGMENTS=$(word 3,$(windows)) +vectors=$(BUILD)/msm-reduce/padd-$* +seed=$(SEED) \
+	  > $(BUILD)/msm-reduce/padd-$*/sim.log 2>&1 || (tail -20 $(BUILD)/msm-reduce/padd-$*/sim.log; false)
+	grep -E '^reduce: [1-9][0-9]* passed, 0 failed$$' $(BUILD)/msm-reduce/padd-$*/sim.log
 
 # the RAMs in the register-file macro models, in four states so that a read of the address being
 # written shows as unknown
@@ -142,10 +148,11 @@ elab-msm-accum:
 	$(foreach top,$(ACCUM_TOPS),$(call ELAB_LINT_TOP,$(top)) $(ACCUM_FILES) &&) true
 
 MSM_UNIT_TESTS += $(addprefix test-msm-sched-,$(SCHED_BUILDS) verilator macros padd) \
-  $(addprefix test-msm-reduce-,$(REDUCE_BUILDS) verilator macros padd segments-check)
+  $(addprefix test-msm-reduce-,$(REDUCE_BUILDS) verilator macros segments-check) \
+  $(addprefix test-msm-reduce-padd-,$(REDUCE_PADD_BUILDS))
 MSM_LINT += lint-msm-accum
 MSM_ELAB += elab-msm-accum
 
 .PHONY: lint-msm-accum elab-msm-accum test-msm-sched-verilator test-msm-reduce-verilator \
   test-msm-sched-macros test-msm-reduce-macros test-msm-reduce-segments-check \
-  test-msm-sched-padd test-msm-reduce-padd
+  test-msm-sched-padd
