@@ -141,7 +141,7 @@ item is held.
 The recoder takes the loader's items and ``i_pass``, and gives one
 accumulation item a cycle for each nonzero digit of the pass's windows of
 a point not at infinity: ``o_x``, ``o_y``, ``o_window`` (window in pass),
-``o_bucket`` (|d| - 1) and ``o_negative``. ``o_idle`` is high when it
+``o_bucket`` (the magnitude of the digit less one) and ``o_negative``. ``o_idle`` is high when it
 holds nothing.
 
 Scheduler
