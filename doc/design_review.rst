@@ -362,3 +362,104 @@ field.
        clears ``STATUS.QUEUE_ERROR``, as the CSR block does, and the model
        follows it.
      - ``queue_error_abort_enable``, ``ctrl_abort_with_enable_w16``
+
+MSM engine review
+-----------------
+
+The MSM engine's plan had one review of its own, against the requirements
+and the plan. Names in the last column are top-level cases in
+``dv/msm/tests/cases`` unless a make target or an assertion is named, and
+they run under ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 10 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - M1
+     - With M = 8, S = 2 and one point in every bucket, the second-level
+       walk added U for every segment, giving V = 2 R_1 + R_0 = 12P and a
+       window result of 68P instead of 36P, in every job.
+     - wrong result, critical
+     - V accumulates U only for segments S-1 down to 1, and with S = 1 V
+       stays the identity.
+     - * ``make test-msm-reduce-c4k2s2one`` (the example above),
+         ``test-msm-reduce-c5k1s1`` (S = 1) and the other reducer builds
+       * every top-level job that ends with DONE
+   * - M2
+     - A chain's next R addition returned and overwrote R before the T
+       addition that reads the current R had issued, so T counted one
+       bucket twice and another never.
+     - wrong result
+     - A chain issues its next R addition only after the T addition that
+       reads the current R has issued, and the U, V chain likewise.
+     - * ``make test-msm-reduce-c6k2s8t`` and ``test-msm-reduce-c10k4s16rt``
+         (T additions first), ``test-msm-reduce-c6k2s8f`` and
+         ``test-msm-reduce-c10k4s16f`` (the lowest chain first)
+       * the reducer's assertion that no addition reads a state with an
+         addition pending on it
+   * - M3
+     - Scalars at a 32-byte aligned base span one beat more than a chunk's
+       burst, so a chunk missed its last scalar and every beat's halves
+       were swapped. An odd N missed its last scalar likewise.
+     - wrong result or hang
+     - The scalar base must be 64-byte aligned, else the descriptor is bad.
+       For odd N the upper half of the last scalar beat is read and
+       ignored.
+     - ``bad_desc_scalars_32``, ``n1``, ``n15``, ``n17_odd``
+   * - M4
+     - With ``WINDOW_BITS`` 4 (M = 8) and ``REDUCE_SEGMENTS`` 16, the
+       segment length was 0 and every window result was the identity.
+     - wrong result
+     - Elaboration stops when S exceeds M.
+     - ``make test-msm-reduce-segments-check`` (the reducer alone) and
+       ``make test-msm-segments-check`` (the top level), each expecting the
+       elaboration error
+   * - M5
+     - A cycle that pushed a colliding item into the retry queue issued
+       nothing, which cost about 5% of the accumulation cycles.
+     - budget
+     - The push happens in the same cycle as an issue from the retry head.
+     - ``make test-msm-sched-c10k4`` and the other scheduler builds (a push
+       beside a retry issue, hot buckets, a full queue)
+   * - M6
+     - The middle step of the adder had about eight dependent 384-bit
+       carry chains, and reducing the b3 products by serial conditional
+       subtracts put the adder latency at 110 to 120 cycles.
+     - budget
+     - The b3 products are reduced with a quotient estimated from their
+       top bits and one correction, within an adder latency of at most 120
+       cycles.
+     - ``make test-msm-padd`` (latency and results at 64 and 384 bits),
+       ``make synth-msm-padd``
+   * - M7
+     - An error response on the result write, or an abort after the
+       result's AW, left the result partly written while the plan called it
+       untouched.
+     - wrong documentation
+     - The specification calls the result undefined after an error on its
+       own write or an abort after that write starts.
+     - ``write_error_result``, ``abort_result_write``
+   * - M8
+     - A 64-byte aligned result at an address ending in 0xFC0 crossed
+       4 KiB in its three-beat burst.
+     - protocol violation
+     - The result base must be 256-byte aligned, else the descriptor is
+       bad.
+     - ``bad_desc_result_fc0``, and the memory model's 4 KiB check on
+       every burst of every case
+   * - M9
+     - The loader budget counted 128 kbit for 320 beats and dropped the
+       reserved bits and the infinity flag that the checks need, and a
+       narrow build with a small scalar modulus changes the window count,
+       so it cannot measure the utilization target.
+     - budget, minor
+     - The loader checks every item as its beats arrive and keeps only
+       what release needs. The utilization target is measured at
+       ``FIELD_W`` 64 with ``SCALAR_MODULUS`` r and the default windows.
+     - ``noncanon_*`` cases, ``make test-msm-stream`` (the DMA and
+       loader), ``make test-msm-perf-2p16``
