@@ -533,8 +533,8 @@ The second combines the limbs and writes one set of flags per item, held
 in flops: the infinity flag, x bad, y bad, y nonzero, scalar bad and an
 error bit per beat. The point offends when x or y is bad or when the
 infinity flag is set with a nonzero y (a nonzero x with the flag set makes
-x bad). The upper scalar of the last beat of an odd N is checked but
-never read, because its item does not exist. An arrival bit per beat is
+x bad). The upper half of the last scalar beat of an odd N gets a flag
+like any other, but no item consults it. An arrival bit per beat is
 set with the flags, so an item is released only after its checks are
 done.
 

@@ -118,6 +118,35 @@ module bnt_msm_recoder_tb
     out_ready <= out_stall_pct == 0 || random_word() % 100 >= out_stall_pct;
   end
 
+  // item source, valid held until taken; the reset case drives the inputs itself
+  bit feeding = 1'b0;
+  bit restart = 1'b0;
+  int unsigned fed = 0;
+
+  always @(posedge clk) begin
+    if (feeding) begin
+      int unsigned next;
+      next = fed;
+      if (in_valid && in_ready) next = fed + 1;
+      if (restart) begin
+        next = 0;
+        restart = 1'b0;
+      end
+      fed <= next;
+      if (!in_valid || in_ready) begin
+        if (next < item_count && !(in_stall_pct != 0 && random_word() % 100 < in_stall_pct)) begin
+          in_valid <= 1'b1;
+          in_x <= item_x[next];
+          in_y <= item_y[next];
+          in_inf <= item_inf[next];
+          in_scalar <= item_scalar[next];
+        end else begin
+          in_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
   task automatic load_items(string dir);
     int fd;
     int code;
@@ -165,16 +194,9 @@ module bnt_msm_recoder_tb
     repeat (3) @(posedge clk);
     received = 0;
     start = cycle;
-    for (int i = 0; i < item_count; i++) begin
-      while (in_stall_pct != 0 && random_word() % 100 < in_stall_pct) @(posedge clk);
-      in_valid <= 1'b1;
-      in_x <= item_x[i];
-      in_y <= item_y[i];
-      in_inf <= item_inf[i];
-      in_scalar <= item_scalar[i];
-      do @(posedge clk); while (!in_ready);
-      in_valid <= 1'b0;
-    end
+    restart = 1'b1;
+    feeding = 1'b1;
+    while (restart || fed < item_count) @(posedge clk);
     limit = cycle + 100000;
     while (!(idle && received >= expect_item.size()) && cycle < limit) @(posedge clk);
     repeat (10) @(posedge clk);
@@ -217,6 +239,7 @@ module bnt_msm_recoder_tb
     // reset with items in flight, then the last pass
     load_pass(dir, pass_count - 1);
     out_stall_pct = 100;
+    feeding = 1'b0;
     for (int i = 0; i < 6; i++) begin
       in_valid <= 1'b1;
       in_x <= item_x[i];

@@ -97,6 +97,8 @@ module bnt_msm_stream_mem
   int unsigned interleaved = 0;
   int unsigned reordered = 0;
   int unsigned page_splits = 0;
+  int unsigned desc_fetches = 0;
+  int unsigned write_bursts = 0;
   longint unsigned cycle = 0;
 
   logic awready_r;
@@ -207,6 +209,7 @@ module bnt_msm_stream_mem
       end
     end
     if (i_axi_arid == DESC_TAG && len != 0) violation("descriptor fetch longer than one beat");
+    if (i_axi_arid == DESC_TAG) desc_fetches++;
     if (i_axi_araddr % PAGE == 0) page_splits++;
     reads.push_back('{id: i_axi_arid, addr: i_axi_araddr, len: len,
                       resp: burst_resp(i_axi_araddr, len, 1'b0), due: cycle + rd_latency,
@@ -283,6 +286,7 @@ module bnt_msm_stream_mem
     end else begin
       if (i_axi_awvalid && o_axi_awready) begin
         check_burst(i_axi_awaddr, int'(i_axi_awlen), i_axi_awsize, i_axi_awburst, "write");
+        write_bursts++;
         writes.push_back('{addr: i_axi_awaddr, len: int'(i_axi_awlen),
                            resp: burst_resp(i_axi_awaddr, int'(i_axi_awlen), 1'b1)});
       end

@@ -491,6 +491,13 @@ module bnt_msm_stream_tb
     $display("pass %s: fault at %0d found", name, bad_index);
   endtask
 
+  // requests to the dma drop their valid in the cycle they are taken
+  always @(posedge clk) begin
+    if (desc_valid && desc_ready) desc_valid <= 1'b0;
+    if (result_valid && result_ready) result_valid <= 1'b0;
+    if (status_valid && status_ready) status_valid <= 1'b0;
+  end
+
   // descriptor fetch, result write and status write through the dma alone
   task automatic write_checks();
     beat_t desc;
@@ -505,8 +512,8 @@ module bnt_msm_stream_tb
     @(posedge clk);
     desc_valid <= 1'b1;
     desc_addr <= DESC_BASE + 64 * 3;
-    do @(posedge clk); while (!desc_ready);
-    desc_valid <= 1'b0;
+    @(posedge clk);
+    while (desc_valid) @(posedge clk);
     limit = cycle + 1000;
     while (!desc_rvalid && cycle < limit) @(posedge clk);
     check(desc_rvalid && desc_data == desc && desc_resp == AXI_RESP_OKAY, "descriptor fetch");
@@ -517,8 +524,8 @@ module bnt_msm_stream_tb
     result_valid <= 1'b1;
     result_addr <= RESULT_BASE;
     result <= value;
-    do @(posedge clk); while (!result_ready);
-    result_valid <= 1'b0;
+    @(posedge clk);
+    while (result_valid) @(posedge clk);
     limit = cycle + 1000;
     while (!result_done && cycle < limit) @(posedge clk);
     check(result_done && result_resp == AXI_RESP_OKAY, "result write response");
@@ -534,8 +541,8 @@ module bnt_msm_stream_tb
     status_valid <= 1'b1;
     status_addr <= DESC_BASE + 64 * 5;
     status_data <= u_mem.random_beat();
-    do @(posedge clk); while (!status_ready);
-    status_valid <= 1'b0;
+    @(posedge clk);
+    while (status_valid) @(posedge clk);
     limit = cycle + 1000;
     while (!status_done && cycle < limit) @(posedge clk);
     check(status_done && status_resp == AXI_RESP_OKAY, "status write response");
@@ -550,29 +557,32 @@ module bnt_msm_stream_tb
     u_mem.add_error(DESC_BASE + 64 * 7, DESC_BASE + 64 * 7 + 63, 1'b0, AXI_RESP_SLVERR);
     @(posedge clk);
     result_valid <= 1'b1;
-    do @(posedge clk); while (!result_ready);
-    result_valid <= 1'b0;
+    @(posedge clk);
+    while (result_valid) @(posedge clk);
     limit = cycle + 1000;
     while (!result_done && cycle < limit) @(posedge clk);
     check(result_done && result_resp == AXI_RESP_SLVERR, "result write error response");
     @(posedge clk);
     status_valid <= 1'b1;
-    do @(posedge clk); while (!status_ready);
-    status_valid <= 1'b0;
+    @(posedge clk);
+    while (status_valid) @(posedge clk);
     limit = cycle + 1000;
     while (!status_done && cycle < limit) @(posedge clk);
     check(status_done && status_resp == AXI_RESP_DECERR, "status write error response");
     @(posedge clk);
     desc_valid <= 1'b1;
     desc_addr <= DESC_BASE + 64 * 7;
-    do @(posedge clk); while (!desc_ready);
-    desc_valid <= 1'b0;
+    @(posedge clk);
+    while (desc_valid) @(posedge clk);
     limit = cycle + 1000;
     while (!desc_rvalid && cycle < limit) @(posedge clk);
     check(desc_rvalid && desc_resp == AXI_RESP_SLVERR, "descriptor fetch error response");
     u_mem.clear_errors();
     wait_cycles(5);
     check(writes_idle && reads_idle, "dma idle after the writes");
+    check(u_mem.desc_fetches == 2 && u_mem.write_bursts == 4, $sformatf(
+          "%0d descriptor fetches and %0d write bursts for 2 and 4 requests", u_mem.desc_fetches,
+          u_mem.write_bursts));
     $display("writes: descriptor, result and status checked");
   endtask
 

@@ -55,6 +55,20 @@ test-msm-recoder-%:
 	grep -E '^perf: ' $(BUILD)/msm/recoder/$*/sim.log
 	grep -E '^recoder test passed, [1-9][0-9]* checks$$' $(BUILD)/msm/recoder/$*/sim.log
 
+# the recoder bench under Verilator at the default window parameters, outside CI like the above
+test-msm-recoder-verilator: test-msm-recoder-10-4-r
+	mkdir -p $(BUILD)/msm/recoder/verilator
+	$(VERILATOR) --binary --timing --assert -Wno-fatal -O1 --x-assign unique --x-initial unique \
+	  rtl/bnt_pkg.sv rtl/msm/bnt_msm_pkg.sv rtl/msm/bnt_msm_recoder.sv \
+	  dv/msm/stream/bnt_msm_recoder_tb.sv --top-module bnt_msm_recoder_tb -GWINDOW_BITS=10 \
+	  -GWINDOWS_PER_PASS=4 "-GSCALAR_MODULUS=$(MSM_STREAM_BLS_R)" -Mdir $(BUILD)/msm/recoder/verilator \
+	  -o Vtb -j 2 > $(BUILD)/msm/recoder/verilator/build.log 2>&1 || \
+	  (tail -20 $(BUILD)/msm/recoder/verilator/build.log; false)
+	$(BUILD)/msm/recoder/verilator/Vtb +verilator+seed+$(SEED) +verilator+rand+reset+2 \
+	  +dir=$(BUILD)/msm/recoder/10-4-r > $(BUILD)/msm/recoder/verilator/sim.log 2>&1 || \
+	  (tail -20 $(BUILD)/msm/recoder/verilator/sim.log; false)
+	grep -E '^recoder test passed, [1-9][0-9]* checks$$' $(BUILD)/msm/recoder/verilator/sim.log
+
 MSM_UNIT_TESTS += test-msm-stream test-msm-recoder
 
 # lint of the three units alone, at the default build and at a narrow one
@@ -82,4 +96,5 @@ elab-msm-stream:
 MSM_LINT += lint-msm-stream
 MSM_ELAB += elab-msm-stream
 
-.PHONY: test-msm-stream test-msm-stream-verilator test-msm-recoder lint-msm-stream elab-msm-stream
+.PHONY: test-msm-stream test-msm-stream-verilator test-msm-recoder test-msm-recoder-verilator \
+  lint-msm-stream elab-msm-stream
