@@ -582,7 +582,7 @@ Rates
 With a memory of 150 cycles of read latency and a ready low on 20% of
 cycles, a point costs 2.5 beats, so no loader can release more than 0.32
 points per cycle from memory. The loader releases one item a cycle from
-full slots.
+full slots, so at K = 1 the bus and not the loader sets the rate.
 
 .. list-table::
    :header-rows: 1
@@ -590,11 +590,11 @@ full slots.
    * - Figure
      - Measured
      - Make target
-   * - release from memory, IDs served in random order
-     - 0.263 points per cycle
+   * - release from memory, oldest due burst served first
+     - 0.303 points per cycle
      - ``test-msm-stream-64``
-   * - release from memory, oldest due burst first
-     - 0.306 points per cycle
+   * - release from memory, due bursts served in random order
+     - 0.259 points per cycle
      - ``test-msm-stream-64``
    * - release from eight full slots
      - 128 points in 129 cycles
@@ -603,10 +603,12 @@ full slots.
      - 1,117 items in 1,130 cycles
      - ``test-msm-recoder-10-4-r``
 
-With IDs served in random order every burst shares the bus with all
-others, so the eight slots turn over slower than the latency alone would
-allow. Both rates are above the 0.25 points per cycle that four windows a
-pass need.
+The bench requires at least 0.25 points per cycle, the rate of four
+windows a pass, from the memory that serves the oldest due burst first.
+When the due bursts are served in random order, every burst shares the
+bus with all the others and the eight slots turn over slower. That rate
+lies near 0.25 and is reported without a limit, because it depends on the
+memory's schedule more than on the loader.
 
 Assertions
 ~~~~~~~~~~

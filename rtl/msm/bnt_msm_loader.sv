@@ -309,7 +309,12 @@ module bnt_msm_loader
 
   // release in index order
   logic [MSM_INDEX_W-1:0] rel_index_r;
+  logic [MSM_INDEX_W-1:0] rel_next_r;
   logic [MSM_N_W-1:0] rel_left_r;
+  logic rel_more_r;
+  logic rel_last_r;
+  logic slot_done_r;
+  logic [CHUNK_SLOT_W-1:0] done_slot_r;
   logic [ITEMS-1:0] x_arrived_r;
   logic [ITEMS-1:0] y_arrived_r;
   logic [SCALAR_ENTRIES-1:0] scalar_arrived_r;
@@ -324,9 +329,9 @@ module bnt_msm_loader
   assign rel_slot = rel_item[ITEM_W-1:SLOT_ITEM_W];
   assign rel_ready = x_arrived_r[rel_item] && y_arrived_r[rel_item] &&
       scalar_arrived_r[rel_item[ITEM_W-1:1]];
-  assign issue = pass_active_r && !aborting_r && !stopped_r && rel_left_r != '0 && rel_ready &&
+  assign issue = pass_active_r && !aborting_r && !stopped_r && rel_more_r && rel_ready &&
       occupancy_r < OCCUPANCY_W'(OUT_DEPTH);
-  assign slot_done = issue && (rel_item[SLOT_ITEM_W-1:0] == '1 || rel_left_r == MSM_N_W'(1));
+  assign slot_done = issue && (rel_item[SLOT_ITEM_W-1:0] == '1 || rel_last_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -335,32 +340,55 @@ module bnt_msm_loader
       scalar_arrived_r <= '0;
       slot_busy_r      <= '0;
       rel_left_r       <= '0;
+      rel_more_r       <= 1'b0;
+      rel_last_r       <= 1'b0;
+      slot_done_r      <= 1'b0;
     end else if (i_start) begin
       x_arrived_r      <= '0;
       y_arrived_r      <= '0;
       scalar_arrived_r <= '0;
       slot_busy_r      <= '0;
       rel_left_r       <= i_n;
+      rel_more_r       <= i_n != '0;
+      rel_last_r       <= i_n == MSM_N_W'(1);
+      slot_done_r      <= 1'b0;
     end else begin
       if (check_x) x_arrived_r[check_item] <= 1'b1;
       if (check_y) y_arrived_r[check_item] <= 1'b1;
       if (check_scalars) scalar_arrived_r[check_entry] <= 1'b1;
       if (load_scalars) slot_busy_r[next_slot_r] <= 1'b1;
-      if (issue) rel_left_r <= rel_left_r - 1'b1;
+      if (issue) begin
+        rel_left_r <= rel_left_r - 1'b1;
+        rel_more_r <= !rel_last_r;
+        rel_last_r <= rel_left_r == MSM_N_W'(2);
+      end
 
-      // the slot's every beat has arrived, so no check can set its bits again
-      if (slot_done) begin
-        x_arrived_r[rel_slot*CHUNK_POINTS+:CHUNK_POINTS] <= '0;
-        y_arrived_r[rel_slot*CHUNK_POINTS+:CHUNK_POINTS] <= '0;
-        scalar_arrived_r[rel_slot*CHUNK_SCALAR_BEATS+:CHUNK_SCALAR_BEATS] <= '0;
-        slot_busy_r[rel_slot] <= 1'b0;
+      // The slot is cleared a cycle after its last item issues, to keep the issue decision off
+      // the wide clear. Its every beat has arrived, so no check can set its bits again, and the
+      // next issue is in another slot.
+      slot_done_r <= slot_done;
+      if (slot_done_r) begin
+        x_arrived_r[done_slot_r*CHUNK_POINTS+:CHUNK_POINTS] <= '0;
+        y_arrived_r[done_slot_r*CHUNK_POINTS+:CHUNK_POINTS] <= '0;
+        scalar_arrived_r[done_slot_r*CHUNK_SCALAR_BEATS+:CHUNK_SCALAR_BEATS] <= '0;
+        slot_busy_r[done_slot_r] <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_start) rel_index_r <= '0;
-    else if (issue) rel_index_r <= rel_index_r + 1'b1;
+    if (slot_done) done_slot_r <= rel_slot;
+  end
+
+  // the next index is kept ready, so an issue only selects it
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      rel_index_r <= '0;
+      rel_next_r  <= MSM_INDEX_W'(1);
+    end else if (issue) begin
+      rel_index_r <= rel_next_r;
+      rel_next_r  <= rel_next_r + 1'b1;
+    end
   end
 
   // coordinate and scalar RAMs, read one cycle after issue
@@ -523,9 +551,9 @@ module bnt_msm_loader
   assign o_bad_index = bad_index_r;
   assign o_bad_point = bad_point_r;
   assign o_bad_scalar = bad_scalar_r;
-  assign o_done = pass_active_r && !stopped_r && rel_left_r == '0 && !s1_valid_r && out_empty;
+  assign o_done = pass_active_r && !stopped_r && !rel_more_r && !s1_valid_r && out_empty;
   assign o_idle = outstanding_r == '0 && !req_valid_r && !check_valid_r && !s1_valid_r &&
-      out_empty && (aborting_r || rel_left_r == '0);
+      out_empty && !slot_done_r && (aborting_r || !rel_more_r);
 
 `ifndef SYNTHESIS
   // beats each slot expects, for the placement checks

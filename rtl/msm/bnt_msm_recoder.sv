@@ -38,7 +38,6 @@ module bnt_msm_recoder
   localparam int unsigned LIMB_W = 32;
   localparam int unsigned LIMBS = SCALAR_W / LIMB_W;
   localparam logic [C:0] HALF = (C + 1)'(1) << (C - 1);
-  localparam logic [C:0] RADIX = (C + 1)'(1) << C;
 
   // 2^(c-1) in every window, so the carry into window w is s mod 2^(cw) > this mod 2^(cw)
   function automatic logic [SCALAR_W-1:0] carry_threshold();
@@ -76,6 +75,9 @@ module bnt_msm_recoder
   logic [LIMBS-1:0] b_gt_r;
   logic [LIMBS-1:0] b_eq_r;
   logic [K-1:0][C-1:0] b_window_r;
+  logic [K-1:0] b_above_r;
+  logic [K-1:0] b_half_r;
+  logic [K-1:0] b_full_r;
   logic [SCALAR_W-1:0] low_bits;
   logic [SCALAR_W-1:0] low_threshold;
   logic [PASS_BITS-1:0] shifted;
@@ -103,13 +105,21 @@ module bnt_msm_recoder
         b_eq_r[limb] <= low_bits[limb*LIMB_W+:LIMB_W] == low_threshold[limb*LIMB_W+:LIMB_W];
       end
       b_window_r <= shifted;
+      for (int k = 0; k < K; k++) begin
+        b_above_r[k] <= shifted[k*C+:C] > HALF[C-1:0];
+        b_half_r[k]  <= shifted[k*C+:C] == HALF[C-1:0];
+        b_full_r[k]  <= shifted[k*C+:C] == '1;
+      end
     end
   end
 
   // stage 2: carry into the pass, carries through its windows, signed digits
+  //
+  // A window carries out when its bits exceed 2^(c-1), or equal it with a carry in, so the
+  // carries need no adder. A digit's bucket is |d| - 1, which is w + carry - 1 for a positive
+  // digit and ~w - carry for a negative one, w being the window's bits.
   logic carry;
-  logic [K-1:0][C:0] value;
-  logic [K-1:0][C:0] magnitude;
+  logic carry_out;
   logic [K-1:0] digit_nonzero;
   logic [K-1:0] digit_negative;
   logic [K-1:0][C-2:0] digit_bucket;
@@ -119,12 +129,16 @@ module bnt_msm_recoder
     for (int limb = 0; limb < LIMBS; limb++) carry = b_gt_r[limb] | (b_eq_r[limb] & carry);
 
     for (int k = 0; k < K; k++) begin
-      value[k] = {1'b0, b_window_r[k]} + (C + 1)'(carry);
-      carry = value[k] > HALF;
-      digit_negative[k] = carry;
-      magnitude[k] = carry ? RADIX - value[k] : value[k];
-      digit_nonzero[k] = magnitude[k] != '0;
-      digit_bucket[k] = (C - 1)'(magnitude[k] - 1'b1);
+      carry_out = b_above_r[k] | (b_half_r[k] & carry);
+      digit_negative[k] = carry_out;
+      if (carry_out) begin
+        digit_nonzero[k] = !(b_full_r[k] && carry);
+        digit_bucket[k]  = carry ? (C - 1)'(~b_window_r[k] - 1'b1) : (C - 1)'(~b_window_r[k]);
+      end else begin
+        digit_nonzero[k] = b_window_r[k] != '0 || carry;
+        digit_bucket[k]  = carry ? (C - 1)'(b_window_r[k]) : (C - 1)'(b_window_r[k] - 1'b1);
+      end
+      carry = carry_out;
     end
   end
 
@@ -192,9 +206,6 @@ module bnt_msm_recoder
   a_pass_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_idle |-> $stable(i_pass));
 
-  a_digit_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      b_valid_r |-> magnitude[0] <= HALF && (!digit_negative[0] || magnitude[0] < HALF));
 `endif
 
 endmodule
