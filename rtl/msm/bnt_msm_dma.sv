@@ -72,6 +72,8 @@ module bnt_msm_dma
 );
 
   localparam int unsigned DATA_IDS = MSM_DATA_IDS;
+  // id state is indexed by the full id, and the entry of the descriptor id is never written
+  localparam int unsigned ID_ENTRIES = 1 << AXI_ID_W;
   localparam int unsigned PAGE_BEATS = PAGE_BYTES / AXI_BEAT_BYTES;
   localparam int unsigned REQ_BEATS_W = CHUNK_BEAT_W + 1;
   localparam int unsigned PAGE_NUM_W = AXI_ADDR_W - PAGE_SHIFT;
@@ -192,8 +194,8 @@ module bnt_msm_dma
   logic r_last_r;
   logic r_desc;
   logic r_data;
-  logic [DATA_IDS-1:0][CHUNK_BEAT_W-1:0] burst_beat_r;
-  burst_t [DATA_IDS-1:0] burst_r;
+  logic [ID_ENTRIES-1:0][CHUNK_BEAT_W-1:0] burst_beat_r;
+  burst_t [ID_ENTRIES-1:0] burst_r;
   burst_t r_burst;
 
   assign o_axi_rready = rready_r;

@@ -191,6 +191,12 @@ module bnt_msm_recoder
       {o_x, o_y, o_window, o_bucket, o_negative}
   ));
 
+  a_in_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && !o_ready |=> i_valid && $stable(
+      {i_x, i_y, i_inf, i_scalar}
+  ));
+
   a_window_in_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_valid |-> 32'(i_pass) * K + 32'(o_window) < WINDOWS);
