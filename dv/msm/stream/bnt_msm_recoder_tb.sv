@@ -240,14 +240,13 @@ module bnt_msm_recoder_tb
     load_pass(dir, pass_count - 1);
     out_stall_pct = 100;
     feeding = 1'b0;
-    for (int i = 0; i < 6; i++) begin
-      in_valid <= 1'b1;
-      in_x <= item_x[i];
-      in_y <= item_y[i];
-      in_inf <= item_inf[i];
-      in_scalar <= item_scalar[i];
-      @(posedge clk);
-    end
+    // one item offered throughout, taken again whenever the recoder has room
+    in_valid <= 1'b1;
+    in_x <= item_x[3];
+    in_y <= item_y[3];
+    in_inf <= item_inf[3];
+    in_scalar <= item_scalar[3];
+    repeat (6) @(posedge clk);
     rst_n <= 1'b0;
     in_valid <= 1'b0;
     repeat (2) @(posedge clk);
