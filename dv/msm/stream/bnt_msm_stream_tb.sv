@@ -500,6 +500,7 @@ module bnt_msm_stream_tb
 
   // descriptor fetch, result write and status write through the dma alone
   task automatic write_checks();
+    int unsigned fetches = u_mem.desc_fetches;
     beat_t desc;
     beat_t old_beat;
     beat_t new_beat;
@@ -580,8 +581,8 @@ module bnt_msm_stream_tb
     u_mem.clear_errors();
     wait_cycles(5);
     check(writes_idle && reads_idle, "dma idle after the writes");
-    check(u_mem.desc_fetches == 2 && u_mem.write_bursts == 4, $sformatf(
-          "%0d descriptor fetches and %0d write bursts for 2 and 4 requests", u_mem.desc_fetches,
+    check(u_mem.desc_fetches == fetches + 2 && u_mem.write_bursts == 4, $sformatf(
+          "%0d descriptor fetches and %0d write bursts for 2 and 4 requests", u_mem.desc_fetches - fetches,
           u_mem.write_bursts));
     $display("writes: descriptor, result and status checked");
   endtask
@@ -606,6 +607,7 @@ module bnt_msm_stream_tb
     longint unsigned limit;
     int unsigned fault_index;
     int unsigned rate_n;
+    int unsigned fetches;
     real rate;
     static int unsigned sizes[6] = '{1, 15, 16, 17, 33, 300};
     void'($value$plusargs("seed=%d", seed));
@@ -700,6 +702,34 @@ module bnt_msm_stream_tb
     reset_block(3);
     check(loader_idle, "loader idle after reset");
     clean_pass("after_reset", 300, POINTS_B, SCALARS_B, cycles);
+
+    // a descriptor fetch and a pass asked for in the first cycle after reset
+    start_pass(300, POINTS_B, SCALARS_B);
+    wait_cycles(100 + random_int(300));
+    fetches = u_mem.desc_fetches;
+    u_mem.poke(DESC_BASE + 64 * 9, u_mem.random_beat());
+    @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (2) @(posedge clk);
+    rst_n <= 1'b1;
+    desc_valid <= 1'b1;
+    desc_addr <= DESC_BASE + 64 * 9;
+    released = 0;
+    errors.delete();
+    start <= 1'b1;
+    start_n <= MSM_N_W'(300);
+    start_points <= POINTS_B;
+    start_scalars <= SCALARS_B;
+    @(posedge clk);
+    start <= 1'b0;
+    limit = cycle + WATCHDOG;
+    while (!(loader_done && !desc_valid) && cycle < limit) @(posedge clk);
+    check(loader_done && released == 300 && !bad_valid && errors.size() == 0,
+          "pass started in the first cycle after reset");
+    check(u_mem.desc_fetches == fetches + 1,
+          "descriptor fetch asked for in the first cycle after reset");
+    wait_idle("first cycle after reset");
+    $display("pass first_cycle: %0d items, descriptor fetch taken", released);
 
     // descriptor, result and status writes
     write_checks();
