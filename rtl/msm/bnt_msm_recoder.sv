@@ -114,7 +114,6 @@ module bnt_msm_recoder
   end
 
   // stage 2: carry into the pass, carries through its windows, signed digits
-  //
   // A window carries out when its bits exceed 2^(c-1), or equal it with a carry in, so the
   // carries need no adder. A digit's bucket is |d| - 1, which is w + carry - 1 for a positive
   // digit and ~w - carry for a negative one, w being the window's bits.
