@@ -25,6 +25,16 @@ MUL_MODULUS_16 := 0x3001
 MUL_MODULUS_32 := 0x7f000001
 MUL_MODULUS_64 := 0x7ffffff900000001
 MUL_MODULUS_256 := 0x73eda753299d7d483339d80809a1d80553bda402fffe5bfeffffffff00000001
+# multiplier builds of the MSM engine, its base field and its 62-bit test prime, at the MSM
+# engine's multiplier latency
+MUL_MSM_BUILDS := 384 64q
+MUL_MODULUS_384 := 0x1a0111ea397fe69a4b1ba7b6434bacd764774b84f38512bf6730d2a0f6b0f6241eabfffeb153ffffb9feffffffffaaab
+MUL_MODULUS_64q := 0x3fffffffffffffc7
+MUL_WIDTH_64q := 64
+MUL_LATENCY_384 := 40
+MUL_LATENCY_64q := 40
+MUL_384_GENERICS := -GFIELD_W=384 "-GMODULUS=384'h$(subst 0x,,$(MUL_MODULUS_384))" \
+  -GLATENCY=$(MUL_LATENCY_384)
 MUL_FILES := rtl/bnt_pkg.sv -F rtl/mont_mul.f dv/mul/bnt_mont_mul_tb.sv
 LANE_FILES := rtl/bnt_pkg.sv -F rtl/mont_mul.f -F rtl/datapath.f dv/lane/tb_lane.sv
 
@@ -35,7 +45,7 @@ RAM_MACRO_OPTIONS := +define+BNT_RAM_MACROS -F dv/macros/macros.f
 # top-level cases, all when empty, and those run under Verilator as well
 TOP_CASES ?=
 # Four-step cases of the full build that take over 100 s of CPU each. They leave CI to keep it
-# near ten minutes on 8 cores, and make test-release runs them before a release.
+# within its half hour on 8 cores, and make test-release runs them before a release.
 RELEASE_CASES := fs_full_2p13 fs_full_2p16 fs_coset_full_2p13 fs_l0_full_2p13 \
   fs_sweep_o8_w256_l4 fs_sweep_o12_w256_l4 pw_s3_w256_o12_l4
 VERILATOR_CASES ?= sweep_w16_o6_l1 interrupt non_canonical_w16 bad_root_w16 axi_write_error
@@ -63,7 +73,7 @@ include $(sort $(wildcard dv/msm/*/*.mk))
 REQUIRED_TOOLS := $(SIM_TOOL) $(SYNTH_TOOL) $(VERILATOR) $(SLANG) $(VERIBLE_FORMAT) $(PYTHON) $(CC)
 
 .PHONY: all check check-tools lint lint-format format elab test test-model test-units test-mul test-top test-verilator \
-  test-macros test-agen-macros test-release synth synth-mul synth-lane synth-reduced equiv gls \
+  test-macros test-agen-macros test-release synth synth-mul synth-mul-384 synth-lane synth-reduced equiv gls \
   gls-synth mutants mutants-seek clean
 
 all: lint elab test
@@ -86,7 +96,7 @@ check-tools:
 	done
 
 # lint
-lint: $(addprefix lint-,$(CONFIGS)) lint-header lint-format $(MSM_LINT)
+lint: $(addprefix lint-,$(CONFIGS)) lint-mul-384 lint-header lint-format $(MSM_LINT)
 
 # formatting of the RTL, with the formatter's options in one file
 VERIBLE_FORMAT ?= verible-verilog-format
@@ -107,6 +117,13 @@ lint-%:
 	$(LINT_VERILATOR) dv/lint/bnt_top.vlt -F rtl/bnt.f $($*_PARAMS)
 	$(LINT_SLANG) -F dv/lint/slang.f -F rtl/bnt.f $($*_PARAMS)
 
+# the multiplier alone at the MSM engine's width
+lint-mul-384:
+	$(LINT_VERILATOR_UNIT) --top-module bnt_mont_mul dv/lint/bnt_top.vlt rtl/bnt_pkg.sv \
+	  -F rtl/mont_mul.f $(MUL_384_GENERICS)
+	$(LINT_SLANG_UNIT) --top bnt_mont_mul -F dv/lint/slang.f rtl/bnt_pkg.sv -F rtl/mont_mul.f \
+	  $(MUL_384_GENERICS)
+
 elab: elab-ntt $(MSM_ELAB)
 
 elab-ntt: ELAB_MACROS := dv/lint/macro_ports.sv
@@ -122,13 +139,15 @@ test-model:
 test-units: test-mul test-lane test-twiddle test-agen test-dma test-reversal test-macros \
   test-agen-macros $(MSM_UNIT_TESTS)
 
-test-mul: $(addprefix test-mul-,$(MUL_WIDTHS))
+test-mul: $(addprefix test-mul-,$(MUL_WIDTHS) $(MUL_MSM_BUILDS))
 
 test-mul-%:
 	mkdir -p $(BUILD)/mul/$*
-	$(PYTHON) dv/mul/mul_vectors.py $(BUILD)/mul/$* --width $* --modulus $(MUL_MODULUS_$*) --seed $(SEED)
+	$(PYTHON) dv/mul/mul_vectors.py $(BUILD)/mul/$* --width $(or $(MUL_WIDTH_$*),$*) \
+	  --modulus $(MUL_MODULUS_$*) --seed $(SEED)
 	$(call SIM_RUN,bnt_mont_mul_tb,bnt_mont_mul,$(SEED)) $(MUL_FILES) \
-	  -GFIELD_W=$* "-GMODULUS=256'h$(subst 0x,,$(MUL_MODULUS_$*))" +VECTORS=$(BUILD)/mul/$* \
+	  -GFIELD_W=$(or $(MUL_WIDTH_$*),$*) "-GMODULUS=384'h$(subst 0x,,$(MUL_MODULUS_$*))" \
+	  $(if $(MUL_LATENCY_$*),-GLATENCY=$(MUL_LATENCY_$*)) +VECTORS=$(BUILD)/mul/$* \
 	  > $(BUILD)/mul/$*/sim.log 2>&1 || (tail -20 $(BUILD)/mul/$*/sim.log; false)
 	grep -E '^mont_mul: [1-9][0-9]* passed, 0 failed$$' $(BUILD)/mul/$*/sim.log
 
@@ -279,20 +298,26 @@ synth-mul: export SYNTH_TOP := bnt_mont_mul
 synth-mul: export SYNTH_FILES := $(BUILD)/synth/mont_mul.f
 synth-mul: export SYNTH_SDC := syn/bnt_mont_mul.sdc
 synth-mul: export SYNTH_OUT := $(BUILD)/synth/bnt_mont_mul
+synth-mul-384: export SYNTH_TOP := bnt_mont_mul
+synth-mul-384: export SYNTH_FILES := $(BUILD)/synth/mont_mul.f
+synth-mul-384: export SYNTH_SDC := syn/bnt_mont_mul.sdc
+synth-mul-384: export SYNTH_OUT := $(BUILD)/synth/bnt_mont_mul_384
+synth-mul-384: export SYNTH_PARAMS := FIELD_W=384 MODULUS=384'h$(subst 0x,,$(MUL_MODULUS_384)) \
+  LATENCY=$(MUL_LATENCY_384)
 synth-lane: export SYNTH_TOP := bnt_lane
 synth-lane: export SYNTH_FILES := $(BUILD)/synth/lane.f
 synth-lane: export SYNTH_SDC := syn/bnt_lane.sdc
 synth-lane: export SYNTH_OUT := $(BUILD)/synth/bnt_lane
-synth synth-mul synth-lane: export SYNTH_LIBS := $(ASAP7_SLOW_LIBS)
-synth synth-mul synth-lane: export SYNTH_MACRO_LIBS := $(ASAP7_MACRO_LIBS)
-synth synth-mul synth-lane: export SYNTH_DONT_USE := $(ASAP7_DONT_USE)
-synth synth-mul synth-lane: export SYNTH_THREADS := $(JOBS)
+synth synth-mul synth-mul-384 synth-lane: export SYNTH_LIBS := $(ASAP7_SLOW_LIBS)
+synth synth-mul synth-mul-384 synth-lane: export SYNTH_MACRO_LIBS := $(ASAP7_MACRO_LIBS)
+synth synth-mul synth-mul-384 synth-lane: export SYNTH_DONT_USE := $(ASAP7_DONT_USE)
+synth synth-mul synth-mul-384 synth-lane: export SYNTH_THREADS := $(JOBS)
 
 synth:
 	mkdir -p $(SYNTH_OUT)
 	$(SYNTH) 2>&1 | tee $(SYNTH_OUT)/synth.log; exit $${PIPESTATUS[0]}
 
-synth-mul:
+synth-mul synth-mul-384:
 	mkdir -p $(SYNTH_OUT)
 	printf '%s\n' '$(CURDIR)/rtl/bnt_pkg.sv' '-F $(CURDIR)/rtl/mont_mul.f' > $(SYNTH_FILES)
 	$(SYNTH) 2>&1 | tee $(SYNTH_OUT)/synth.log; exit $${PIPESTATUS[0]}
@@ -407,12 +432,15 @@ LONG_BUILD_sim = $(TOP_SIM_BUILD)
 LONG_RUN_sim = $(TOP_SIM_RUN)
 LONG_BUILD_verilator = $(TOP_VLT_LONG_BUILD)
 LONG_RUN_verilator = $(TOP_VLT_LONG_RUN)
-LONG_RUN = $(PYTHON) dv/run_top.py --cases dv/tests/cases/long --out $(LONG_OUT) --jobs $(LONG_JOBS) --seed $(SEED) \
-  --timeout $(LONG_TIMEOUT) --gen "$(PYTHON) dv/model/long_case.py {case} {out}" \
+LONG_OUT_FOLDER =
+LONG_GEN_OPTIONS =
+LONG_RUN = $(PYTHON) dv/run_top.py --cases dv/tests/cases/long --out $(LONG_OUT)$(LONG_OUT_FOLDER) --jobs $(LONG_JOBS) \
+  --seed $(SEED) --timeout $(LONG_TIMEOUT) --gen "$(PYTHON) dv/model/long_case.py $(LONG_GEN_OPTIONS) {case} {out}" \
   --build "$(LONG_BUILD_$(LONG_SIM))" --run "$(LONG_RUN_$(LONG_SIM)) +progress=$(LONG_PROGRESS)"
 
 .PHONY: test-long-2p24 test-long-2p24-w64 test-long-2p20-w256 test-long-2p21-coset test-long-2p20-coset-perf \
-  test-long-2p24-coset-l0-w64 test-long-2p16-coset-l0-w64 test-long-3pass
+  test-long-2p24-coset-l0-w64 test-long-2p24-coset-l0-w64-inverse test-long-2p24-coset-l0-w64-forward \
+  test-long-2p16-coset-l0-w64 test-long-3pass
 
 test-long-2p24:
 	$(LONG_RUN) --max-cycles 1000000000 --only long_2p24
@@ -431,6 +459,30 @@ test-long-2p20-coset-perf:
 
 test-long-2p24-coset-l0-w64:
 	$(LONG_RUN) --max-cycles 1000000000 --only long_2p24_coset_l0_w64
+
+# The two jobs of test-long-2p24-coset-l0-w64 as two runs that can go at once, each in its own
+# folder and on LONG_THREADS threads. Both are checked against the inverse transform of the
+# seeded source computed by dv/model/ntt_inverse.c.
+NTT_INVERSE := $(BUILD)/model/ntt_inverse
+LONG_THREADS ?= 2
+LONG_HALVES := test-long-2p24-coset-l0-w64-inverse test-long-2p24-coset-l0-w64-forward
+
+$(NTT_INVERSE): dv/model/ntt_inverse.c
+	mkdir -p $(dir $@)
+	$(CC) -std=gnu11 -O2 -Wall -Wextra -o $@ $<
+
+$(LONG_HALVES): $(NTT_INVERSE)
+$(LONG_HALVES): LONG_GEN_OPTIONS = --reference $(NTT_INVERSE)
+$(LONG_HALVES): TOP_SIM_THREADS = $(LONG_THREADS)
+$(LONG_HALVES): VLT_THREADS = $(LONG_THREADS)
+test-long-2p24-coset-l0-w64-inverse: LONG_OUT_FOLDER = /2p24-coset-inverse
+test-long-2p24-coset-l0-w64-forward: LONG_OUT_FOLDER = /2p24-coset-forward
+
+test-long-2p24-coset-l0-w64-inverse:
+	$(LONG_RUN) --max-cycles 500000000 --only long_2p24_coset_l0_w64_inverse
+
+test-long-2p24-coset-l0-w64-forward:
+	$(LONG_RUN) --max-cycles 500000000 --only long_2p24_coset_l0_w64_forward
 
 # the same kind of job at 2^16 points and LOG_ONCHIP 8, which ends in minutes
 test-long-2p16-coset-l0-w64:
