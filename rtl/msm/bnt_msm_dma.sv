@@ -400,7 +400,7 @@ module bnt_msm_dma
 
   a_reads_outstanding :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      data_bursts_r + OUTSTANDING_W'(desc_busy_r) <= OUTSTANDING_W'(MSM_MAX_BURST_BEATS));
+      data_bursts_r + OUTSTANDING_W'(desc_busy_r) <= OUTSTANDING_W'(ID_ENTRIES));
 
   a_known_id :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
