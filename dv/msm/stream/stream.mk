@@ -17,7 +17,7 @@ test-msm-stream: $(addprefix test-msm-stream-,$(MSM_STREAM_BUILDS))
 
 test-msm-stream-%:
 	mkdir -p $(BUILD)/msm/stream/$*
-	$(call SIM_RUN,bnt_msm_stream_tb,bnt_msm_dma bnt_msm_loader,$(SEED)) $(MSM_STREAM_RTL) \
+	$(call SIM_RUN,bnt_msm_stream_tb,bnt_msm_dma bnt_msm_loader bnt_fifo bnt_ram_1r1w,$(SEED)) $(MSM_STREAM_RTL) \
 	  -f dv/msm/stream/stream_tb.f $(msm_stream_$*_PARAMS) +seed=$(SEED) \
 	  > $(BUILD)/msm/stream/$*/sim.log 2>&1 || (tail -20 $(BUILD)/msm/stream/$*/sim.log; false)
 	grep -E '^perf: ' $(BUILD)/msm/stream/$*/sim.log
