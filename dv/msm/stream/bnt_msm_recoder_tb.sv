@@ -211,6 +211,9 @@ module bnt_msm_recoder_tb
     int unsigned silent;
     if (!$value$plusargs("dir=%s", dir)) $fatal(1, "recoder: +dir= is missing");
     load_items(dir);
+    check(pass_count == msm_passes(SCALAR_MODULUS, WINDOW_BITS, WINDOWS_PER_PASS), $sformatf(
+          "vectors for %0d passes, build of %0d", pass_count,
+          msm_passes(SCALAR_MODULUS, WINDOW_BITS, WINDOWS_PER_PASS)));
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
