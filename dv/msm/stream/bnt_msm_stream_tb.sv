@@ -85,6 +85,20 @@ module bnt_msm_stream_tb
   logic reads_idle;
   logic writes_idle;
 
+  // chunk requests from the loader, or from the bench to drive the dma alone
+  bit dma_direct = 1'b0;
+  logic direct_valid = 1'b0;
+  chunk_req_t direct_chunk;
+  logic dma_chunk_valid;
+  chunk_req_t dma_chunk;
+  logic loader_chunk_ready;
+  logic loader_beat_valid;
+
+  assign dma_chunk_valid = dma_direct ? direct_valid : chunk_valid;
+  assign dma_chunk = dma_direct ? direct_chunk : chunk;
+  assign loader_chunk_ready = !dma_direct && chunk_ready;
+  assign loader_beat_valid = !dma_direct && beat_valid;
+
   // loader
   logic start = 1'b0;
   logic [MSM_N_W-1:0] start_n = '0;
@@ -145,9 +159,9 @@ module bnt_msm_stream_tb
       .o_desc_rvalid (desc_rvalid),
       .o_desc_data   (desc_data),
       .o_desc_resp   (desc_resp),
-      .i_chunk_valid (chunk_valid),
+      .i_chunk_valid (dma_chunk_valid),
       .o_chunk_ready (chunk_ready),
-      .i_chunk       (chunk),
+      .i_chunk       (dma_chunk),
       .o_beat_valid  (beat_valid),
       .o_beat        (beat),
       .i_result_valid(result_valid),
@@ -181,9 +195,9 @@ module bnt_msm_stream_tb
       .i_scalars    (start_scalars),
       .i_abort      (abort),
       .o_chunk_valid(chunk_valid),
-      .i_chunk_ready(chunk_ready),
+      .i_chunk_ready(loader_chunk_ready),
       .o_chunk      (chunk),
-      .i_beat_valid (beat_valid),
+      .i_beat_valid (loader_beat_valid),
       .i_beat       (beat),
       .o_valid      (item_valid),
       .i_ready      (item_ready),
@@ -491,6 +505,96 @@ module bnt_msm_stream_tb
     $display("pass %s: fault at %0d found", name, bad_index);
   endtask
 
+  // Requests made by the bench: one per slot and kind at a time, each beat checked against
+  // the memory at its offset from the request's address.
+  localparam int unsigned TAGS = 2 * CHUNK_SLOTS;
+  int unsigned direct_left = 0;
+  int unsigned direct_beats = 0;
+  int unsigned pool_empty_cycles = 0;
+  bit tag_busy[TAGS];
+  addr_t tag_addr[TAGS];
+  int unsigned tag_beats[TAGS];
+  int unsigned tag_seen[TAGS];
+  bit tag_offsets[TAGS][CHUNK_POINT_BEATS];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      direct_valid <= 1'b0;
+      foreach (tag_busy[t]) tag_busy[t] = 1'b0;
+    end else if (dma_direct) begin
+      if (beat_valid) begin
+        int unsigned t;
+        t = {beat.slot, beat.kind};
+        if (!tag_busy[t] || int'(beat.beat) >= tag_beats[t] || tag_offsets[t][beat.beat]) begin
+          check(1'b0, $sformatf("beat %0d of slot %0d kind %0d not expected", beat.beat,
+                                beat.slot, beat.kind));
+        end else begin
+          check(beat.data == u_mem.peek(tag_addr[t] + addr_t'(beat.beat) * 64) && !beat.error,
+                $sformatf("beat %0d of the request at %h", beat.beat, tag_addr[t]));
+          tag_offsets[t][beat.beat] = 1'b1;
+          tag_seen[t]++;
+          direct_beats++;
+          if (tag_seen[t] == tag_beats[t]) tag_busy[t] = 1'b0;
+        end
+      end
+      if (u_dma.id_free_r == '0) pool_empty_cycles++;
+      if (!direct_valid || chunk_ready) begin
+        int unsigned t;
+        t = random_int(TAGS);
+        if (direct_left > 0 && !tag_busy[t]) begin
+          chunk_req_t request;
+          int unsigned to_page;
+          // most requests end past their page, so that they take two ids
+          to_page = 1 + random_int(CHUNK_POINT_BEATS - 1);
+          request.addr = 64'h0000_0005_0000_0000 + addr_t'(random_int(64)) * 4096 +
+              addr_t'(4096 - 64 * to_page);
+          request.beats = (CHUNK_BEAT_W + 1)'(random_int(8) == 0 ? 1 + random_int(to_page) :
+                                                to_page + 1 + random_int(CHUNK_POINT_BEATS - to_page));
+          request.slot = t[CHUNK_SLOT_W:1];
+          request.kind = chunk_kind_e'(t[0]);
+          direct_chunk <= request;
+          direct_valid <= 1'b1;
+          tag_busy[t] = 1'b1;
+          tag_addr[t] = request.addr;
+          tag_beats[t] = int'(request.beats);
+          tag_seen[t] = 0;
+          foreach (tag_offsets[t][k]) tag_offsets[t][k] = 1'b0;
+          direct_left--;
+        end else begin
+          direct_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  task automatic direct_requests(int unsigned count);
+    longint unsigned limit;
+    bit busy;
+    for (int unsigned page = 0; page < 65; page++) begin
+      for (int unsigned k = 0; k < 64; k++) begin
+        u_mem.poke(64'h0000_0005_0000_0000 + addr_t'(page) * 4096 + addr_t'(k) * 64,
+                   u_mem.random_beat());
+      end
+    end
+    direct_beats = 0;
+    pool_empty_cycles = 0;
+    @(posedge clk);
+    dma_direct = 1'b1;
+    direct_left = count;
+    limit = cycle + WATCHDOG;
+    do begin
+      @(posedge clk);
+      busy = direct_left > 0 || direct_valid;
+      foreach (tag_busy[t]) busy |= tag_busy[t];
+    end while (busy && cycle < limit);
+    wait_cycles(4);
+    check(!busy && reads_idle, "dma requests from the bench did not finish");
+    check(pool_empty_cycles > 0, "the read id pool never ran empty");
+    dma_direct = 1'b0;
+    $display("dma alone: %0d requests, %0d beats, pool empty in %0d cycles", count, direct_beats,
+             pool_empty_cycles);
+  endtask
+
   // requests to the dma drop their valid in the cycle they are taken
   always @(posedge clk) begin
     if (desc_valid && desc_ready) desc_valid <= 1'b0;
@@ -730,6 +834,11 @@ module bnt_msm_stream_tb
           "descriptor fetch asked for in the first cycle after reset");
     wait_idle("first cycle after reset");
     $display("pass first_cycle: %0d items, descriptor fetch taken", released);
+
+    // the dma alone, with its read id pool run dry under a long latency
+    u_mem.configure(1000, 20, 20, seed + 7);
+    direct_requests(400);
+    u_mem.configure(150, 20, 20, seed);
 
     // descriptor, result and status writes
     write_checks();
