@@ -624,3 +624,33 @@ index order and never past a reported offender, that the output and the
 chunk request stay stable until accepted, and that a pass starts only
 while idle. The recoder checks output stability, that every window lies
 inside the job, and that ``i_pass`` is steady while items flow.
+
+Unit testbenches
+~~~~~~~~~~~~~~~~
+
+The DMA and the loader are tested together against a memory model of
+their own, which checks the burst rules, the 4 KiB boundary, one burst per
+read ID and at most 32 reads outstanding. Every released item is compared
+with the memory image, and the expected offender of a non-canonical job is
+found from the image by the testbench. The recoder's expected items come
+from the reference model's recoding.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Contents
+   * - ``make test-msm-stream``
+     - N of 1, 15, 16, 17, 33, 129 and 300 with points and scalars that
+       cross 4 KiB, garbage in the unused scalar half of odd N, nine kinds
+       of non-canonical item each behind a second offender, read errors
+       with their burst addresses, aborts and reset in mid-traffic, the DMA
+       alone until its ID pool runs empty, descriptor, result and status
+       transfers with their strobes and error responses, and the release
+       rates, at ``FIELD_W`` 64, 384 and 64 in the macro models
+   * - ``make test-msm-recoder``
+     - every pass of 300 scalars with the extreme digits and the longest
+       carry chains, at c and K of 4 and 1, 5 and 3, 7 and 3, 10 and 4,
+       12 and 2, and 4 and 4
+   * - ``make test-msm-stream-verilator``, ``make test-msm-recoder-verilator``
+     - the same benches under Verilator, outside CI
