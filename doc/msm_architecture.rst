@@ -591,10 +591,10 @@ full slots, so at K = 1 the bus and not the loader sets the rate.
      - Measured
      - Make target
    * - release from memory, oldest due burst served first
-     - 0.303 points per cycle
+     - 0.304 points per cycle
      - ``test-msm-stream-64``
    * - release from memory, due bursts served in random order
-     - 0.259 points per cycle
+     - 0.266 points per cycle
      - ``test-msm-stream-64``
    * - release from eight full slots
      - 128 points in 129 cycles
@@ -643,7 +643,7 @@ from the reference model's recoding.
    * - ``make test-msm-stream``
      - N of 1, 15, 16, 17, 33, 129 and 300 with points and scalars that
        cross 4 KiB, garbage in the unused scalar half of odd N, nine kinds
-       of non-canonical item each behind a second offender, read errors
+       of non-canonical item each with a later second offender, read errors
        with their burst addresses, aborts and reset in mid-traffic, the DMA
        alone until its ID pool runs empty, descriptor, result and status
        transfers with their strobes and error responses, and the release
