@@ -533,8 +533,8 @@ The second combines the limbs and writes one set of flags per item, held
 in flops: the infinity flag, x bad, y bad, y nonzero, scalar bad and an
 error bit per beat. The point offends when x or y is bad or when the
 infinity flag is set with a nonzero y (a nonzero x with the flag set makes
-x bad). The upper scalar of the last beat of an odd N is checked but
-never read, because its item does not exist. An arrival bit per beat is
+x bad). The upper half of the last scalar beat of an odd N gets a flag
+like any other, but no item consults it. An arrival bit per beat is
 set with the flags, so an item is released only after its checks are
 done.
 
@@ -582,7 +582,7 @@ Rates
 With a memory of 150 cycles of read latency and a ready low on 20% of
 cycles, a point costs 2.5 beats, so no loader can release more than 0.32
 points per cycle from memory. The loader releases one item a cycle from
-full slots.
+full slots, so at K = 1 the bus and not the loader sets the rate.
 
 .. list-table::
    :header-rows: 1
@@ -590,11 +590,11 @@ full slots.
    * - Figure
      - Measured
      - Make target
-   * - release from memory, IDs served in random order
-     - 0.263 points per cycle
+   * - release from memory, oldest due burst served first
+     - 0.304 points per cycle
      - ``test-msm-stream-64``
-   * - release from memory, oldest due burst first
-     - 0.306 points per cycle
+   * - release from memory, due bursts served in random order
+     - 0.266 points per cycle
      - ``test-msm-stream-64``
    * - release from eight full slots
      - 128 points in 129 cycles
@@ -603,10 +603,12 @@ full slots.
      - 1,117 items in 1,130 cycles
      - ``test-msm-recoder-10-4-r``
 
-With IDs served in random order every burst shares the bus with all
-others, so the eight slots turn over slower than the latency alone would
-allow. Both rates are above the 0.25 points per cycle that four windows a
-pass need.
+The bench requires at least 0.25 points per cycle, the rate of four
+windows a pass, from the memory that serves the oldest due burst first.
+When the due bursts are served in random order, every burst shares the
+bus with all the others and the eight slots turn over slower. That rate
+lies near 0.25 and is reported without a limit, because it depends on the
+memory's schedule more than on the loader.
 
 Assertions
 ~~~~~~~~~~
@@ -622,3 +624,33 @@ index order and never past a reported offender, that the output and the
 chunk request stay stable until accepted, and that a pass starts only
 while idle. The recoder checks output stability, that every window lies
 inside the job, and that ``i_pass`` is steady while items flow.
+
+Unit testbenches
+~~~~~~~~~~~~~~~~
+
+The DMA and the loader are tested together against a memory model of
+their own, which checks the burst rules, the 4 KiB boundary, one burst per
+read ID and at most 32 reads outstanding. Every released item is compared
+with the memory image, and the expected offender of a non-canonical job is
+found from the image by the testbench. The recoder's expected items come
+from the reference model's recoding.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Contents
+   * - ``make test-msm-stream``
+     - N of 1, 15, 16, 17, 33, 129 and 300 with points and scalars that
+       cross 4 KiB, garbage in the unused scalar half of odd N, nine kinds
+       of non-canonical item each with a later second offender, read errors
+       with their burst addresses, aborts and reset in mid-traffic, the DMA
+       alone until its ID pool runs empty, descriptor, result and status
+       transfers with their strobes and error responses, and the release
+       rates, at ``FIELD_W`` 64, 384 and 64 in the macro models
+   * - ``make test-msm-recoder``
+     - every pass of 300 scalars with the extreme digits and the longest
+       carry chains, at c and K of 4 and 1, 5 and 3, 7 and 3, 10 and 4,
+       12 and 2, and 4 and 4
+   * - ``make test-msm-stream-verilator``, ``make test-msm-recoder-verilator``
+     - the same benches under Verilator, outside CI
