@@ -147,7 +147,7 @@ module bnt_msm_padd_tb;
                  ));
           end else begin
             passed++;
-            passed_by[source_mem[vector]]++;
+            passed_by[int'(source_mem[vector])]++;
           end
         end
       end
@@ -222,7 +222,7 @@ module bnt_msm_padd_tb;
     $readmemh({dir, "/gap.hex"}, gap_mem, 0, vector_count - 1);
     $readmemh({dir, "/source.hex"}, source_mem, 0, vector_count - 1);
     for (int unsigned v = 0; v < vector_count; v++) begin
-      if (source_mem[v] >= SOURCES)
+      if (int'(source_mem[v]) >= SOURCES)
         $fatal(1, "msm_padd: vector %0d has source %0d", v, source_mem[v]);
     end
     watchdog_limit = 64'(vector_count) * 300 + 10000;
