@@ -484,11 +484,11 @@ def test_bucket_sums_by_definition(params):
             assert curve.eq(buckets[j - 1], expected)
 
 
-@pytest.mark.parametrize("segments", [1, 2, 4, 8])
-def test_window_result_by_definition(segments):
-    build = narrow(0x3B, 4, 1, segments)
+@pytest.mark.parametrize("c, segments", [(4, 1), (4, 2), (4, 4), (4, 8), (6, 32), (10, 16)])
+def test_window_result_by_definition(c, segments):
+    build = narrow(0x3B, c, 1, segments)
     curve = build.curve
-    rng = random.Random(segments)
+    rng = random.Random(c * 100 + segments)
     buckets = [curve.from_affine(*curve.random_point(rng)) for _ in range(build.M)]
     buckets[2] = curve.identity()
     expected = curve.identity()
