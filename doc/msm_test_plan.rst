@@ -151,8 +151,8 @@ before they are compared with it.
      - the Registers, Descriptor ring, Abort and queue errors and
        Interrupt sections
 
-The run on the final version of this suite passed 97 of 97 tests in about
-9 s (``make test-msm-model``).
+The last run of this suite passed 163 of 163 tests in 8 s of wall-clock
+time on one core (``make test-msm-model``).
 
 Readings of the specification
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
