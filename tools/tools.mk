@@ -14,10 +14,12 @@ SIM_RUN = $(SIM_TOOL) sim --top $(1) --seed $(3) --two-state=random:$(3) \
 # $(call SIM_PLAIN,top,seed) followed by files, -G and plusargs
 SIM_PLAIN = $(SIM_TOOL) sim --top $(1) --seed $(2)
 
-# top-level runs, filled in per case by dv/run_top.py
+# top-level runs, filled in per case by dv/run_top.py, on TOP_SIM_THREADS threads when given
+TOP_SIM_THREADS ?=
 TOP_SIM_BUILD =
 TOP_SIM_RUN = $(SIM_TOOL) sim -F rtl/bnt.f -f dv/tb/tb.f --top tb_top \
   --seed {seed} --two-state=random:{seed} --two-state-module bnt_top \
+  $(if $(TOP_SIM_THREADS),--threads $(TOP_SIM_THREADS)) \
   --cache {build} {params} +script={script} +max_cycles={max_cycles}
 
 TOP_VLT_BUILD = $(VERILATOR) --binary --timing --assert -Wno-fatal -O2 \
@@ -64,3 +66,14 @@ LINT_VERILATOR_TOP = $(LINT_VERILATOR_UNIT) --top-module $(1)
 LINT_SLANG_TOP = $(LINT_SLANG_UNIT) --top $(1)
 ELAB_LINT_TOP = $(SYNTH_TOOL) lint --top $(1) --rules chip --no-latches \
   --empty-blackboxes --ours $(ELAB_MACROS)
+
+# MSM engine's top level, filled in per case by dv/run_top.py
+MSM_TOP_SIM_RUN = $(SIM_TOOL) sim -F rtl/msm.f -f dv/msm/tb/tb.f --top tb_msm_top \
+  --seed {seed} --two-state=random:{seed} --two-state-module bnt_msm_top --threads 1 \
+  --cache {build} {params} +script={script} +max_cycles={max_cycles}
+
+MSM_TOP_VLT_BUILD = $(VERILATOR) --binary --timing --assert -Wno-fatal -O2 \
+  --x-assign unique --x-initial unique -F rtl/msm.f -f dv/msm/tb/tb.f \
+  --top-module tb_msm_top {params} -Mdir {build} -o Vtb_msm_top
+MSM_TOP_VLT_RUN = {build}/Vtb_msm_top +verilator+seed+{seed} +verilator+rand+reset+2 \
+  +script={script} +max_cycles={max_cycles}
