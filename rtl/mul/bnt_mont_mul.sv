@@ -33,6 +33,9 @@ module bnt_mont_mul
   if (FIELD_W % 8 != 0 || FIELD_W < 16 || FIELD_W > MUL_MAX_W) begin : g_width_check
     $error("FIELD_W %0d is not a multiple of 8 from 16 to %0d", FIELD_W, MUL_MAX_W);
   end
+  if (!MODULUS[0] || (MODULUS >> (FIELD_W - 1)) != '0) begin : g_modulus_check
+    $error("MODULUS %0h is not odd and below 2^%0d", MODULUS, FIELD_W - 1);
+  end
 
   logic [LATENCY-1:0] valid_nxt;
   logic [LATENCY-1:0] valid_r;
