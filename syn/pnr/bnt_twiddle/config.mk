@@ -17,3 +17,7 @@ export MACRO_PLACE_HALO = 10 4
 
 export CORE_UTILIZATION = 35
 export PLACE_DENSITY = 0.6
+
+# Hold is repaired to 20 ps rather than to zero, because routing and extraction took up to 3.9 ps
+# from ends that the repair after global routing had left just meeting hold at the BC corner.
+export HOLD_SLACK_MARGIN = 20
