@@ -99,6 +99,10 @@ module bnt_msm_ctrl
                                    CTRL_COMBINE};
   assign stop_reads = failed_r || state_r == CTRL_STOP;
 
+  // the loader clears its offender flag only when a pass starts, so the flag of an earlier job
+  // still shows in the start cycle
+  assign accumulating = state_r inside {CTRL_ACCUMULATE, CTRL_ACC_DRAIN};
+
   // the first failure of a job decides its status
   always_comb begin
     failed_nxt = failed_r;
@@ -110,7 +114,7 @@ module bnt_msm_ctrl
         status_nxt.axi_write = 1'b0;
         status_nxt.axi_resp = i_read_error.resp;
         status_nxt.err_addr = i_read_error.addr;
-      end else if (i_bad_valid) begin
+      end else if (i_bad_valid && accumulating) begin
         failed_nxt = 1'b1;
         status_nxt.code = ST_NON_CANONICAL;
         status_nxt.index = i_bad_index;
@@ -233,7 +237,7 @@ module bnt_msm_ctrl
   assign o_result_addr = desc_r.result;
   assign o_result = result_r;
 
-  assign o_acc_cycle = state_r inside {CTRL_ACCUMULATE, CTRL_ACC_DRAIN};
+  assign o_acc_cycle = accumulating;
 
 `ifndef SYNTHESIS
   a_job_only_idle :

@@ -502,7 +502,8 @@ module bnt_msm_loader
     end
   end
 
-  // output queue, drained without release after an abort
+  // output queue, whose items are still offered after an abort so that an offered item is
+  // never withdrawn
   bnt_fifo #(
       .WIDTH(OUT_W),
       .DEPTH(OUT_DEPTH)
@@ -517,7 +518,7 @@ module bnt_msm_loader
       .o_full (out_full)
   );
 
-  assign pop = !out_empty && (aborting_r || i_ready);
+  assign pop = !out_empty && i_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) occupancy_r <= '0;
@@ -541,7 +542,7 @@ module bnt_msm_loader
     end
   end
 
-  assign o_valid = !out_empty && !aborting_r;
+  assign o_valid = !out_empty;
   assign o_index = out_item.index;
   assign o_x = out_item.x;
   assign o_y = out_item.y;
