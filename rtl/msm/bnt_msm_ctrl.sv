@@ -90,6 +90,7 @@ module bnt_msm_ctrl
   logic                           last_pass;
   logic                           running;
   logic                           stop_reads;
+  logic                           accumulating;
 
   assign all_idle = i_load_idle && i_recoder_idle && i_sched_idle && i_reduce_idle &&
       i_reads_idle && i_writes_idle;
