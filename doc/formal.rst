@@ -496,10 +496,9 @@ project.
        ``mul_identity``
      - ``mul.product`` fails at step 0
    * - ``bnt_mul_split``
-     - half sum of x taken from the low half of y
-     - ``product_split``, ``product_value``, ``mul_bound``,
-       ``mul_identity``
-     - ``mul.product`` fails at step 3
+     - digit rows of the leaf operands of x taken from y
+     - ``product_split``, ``product_value``, ``mul_identity``
+     - ``mul.product`` fails at step 2
    * - ``bnt_mul_low``
      - negative CSD rows of Q not complemented
      - ``low_product``, ``reduce_identity``, ``mul_identity``
