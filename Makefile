@@ -45,7 +45,7 @@ RAM_MACRO_OPTIONS := +define+BNT_RAM_MACROS -F dv/macros/macros.f
 # top-level cases, all when empty, and those run under Verilator as well
 TOP_CASES ?=
 # Four-step cases of the full build that take over 100 s of CPU each. They leave CI to keep it
-# near ten minutes on 8 cores, and make test-release runs them before a release.
+# within its half hour on 8 cores, and make test-release runs them before a release.
 RELEASE_CASES := fs_full_2p13 fs_full_2p16 fs_coset_full_2p13 fs_l0_full_2p13 \
   fs_sweep_o8_w256_l4 fs_sweep_o12_w256_l4 pw_s3_w256_o12_l4
 VERILATOR_CASES ?= sweep_w16_o6_l1 interrupt non_canonical_w16 bad_root_w16 axi_write_error
@@ -61,6 +61,14 @@ ASAP7_SLOW_LIBS := \
   $(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 ASAP7_MACRO_LIBS := $(wildcard $(ASAP7_LIB)/fakeregfile_*.lib)
 ASAP7_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# MSM engine, each part with its own targets in dv/msm/PART/PART.mk, which add them to these lists
+MSM_LINT :=
+MSM_ELAB :=
+MSM_MODEL_TESTS :=
+MSM_UNIT_TESTS :=
+MSM_TOP_TESTS :=
+include $(sort $(wildcard dv/msm/*/*.mk))
 
 REQUIRED_TOOLS := $(SIM_TOOL) $(SYNTH_TOOL) $(VERILATOR) $(SLANG) $(VERIBLE_FORMAT) $(PYTHON) $(CC)
 
@@ -88,7 +96,7 @@ check-tools:
 	done
 
 # lint
-lint: $(addprefix lint-,$(CONFIGS)) lint-mul-384 lint-header lint-format
+lint: $(addprefix lint-,$(CONFIGS)) lint-mul-384 lint-header lint-format $(MSM_LINT)
 
 # formatting of the RTL, with the formatter's options in one file
 VERIBLE_FORMAT ?= verible-verilog-format
@@ -103,6 +111,7 @@ format:
 
 lint-header:
 	$(CC) -std=c11 -Wall -Wextra -pedantic -Werror -fsyntax-only -x c sw/bnt_regs.h
+	$(CC) -std=c11 -Wall -Wextra -pedantic -Werror -fsyntax-only -x c sw/bnt_msm_regs.h
 
 lint-%:
 	$(LINT_VERILATOR) dv/lint/bnt_top.vlt -F rtl/bnt.f $($*_PARAMS)
@@ -115,18 +124,20 @@ lint-mul-384:
 	$(LINT_SLANG_UNIT) --top bnt_mont_mul -F dv/lint/slang.f rtl/bnt_pkg.sv -F rtl/mont_mul.f \
 	  $(MUL_384_GENERICS)
 
-elab: ELAB_MACROS := dv/lint/macro_ports.sv
-elab:
+elab: elab-ntt $(MSM_ELAB)
+
+elab-ntt: ELAB_MACROS := dv/lint/macro_ports.sv
+elab-ntt:
 	$(ELAB_LINT) -F rtl/bnt.f
 
 # tests
-test: test-model test-units test-top
+test: test-model test-units test-top $(MSM_MODEL_TESTS) $(MSM_TOP_TESTS)
 
 test-model:
 	$(PYTHON) -m pytest -q dv/model
 
 test-units: test-mul test-lane test-twiddle test-agen test-dma test-reversal test-macros \
-  test-agen-macros
+  test-agen-macros $(MSM_UNIT_TESTS)
 
 test-mul: $(addprefix test-mul-,$(MUL_WIDTHS) $(MUL_MSM_BUILDS))
 
@@ -421,12 +432,15 @@ LONG_BUILD_sim = $(TOP_SIM_BUILD)
 LONG_RUN_sim = $(TOP_SIM_RUN)
 LONG_BUILD_verilator = $(TOP_VLT_LONG_BUILD)
 LONG_RUN_verilator = $(TOP_VLT_LONG_RUN)
-LONG_RUN = $(PYTHON) dv/run_top.py --cases dv/tests/cases/long --out $(LONG_OUT) --jobs $(LONG_JOBS) --seed $(SEED) \
-  --timeout $(LONG_TIMEOUT) --gen "$(PYTHON) dv/model/long_case.py {case} {out}" \
+LONG_OUT_FOLDER =
+LONG_GEN_OPTIONS =
+LONG_RUN = $(PYTHON) dv/run_top.py --cases dv/tests/cases/long --out $(LONG_OUT)$(LONG_OUT_FOLDER) --jobs $(LONG_JOBS) \
+  --seed $(SEED) --timeout $(LONG_TIMEOUT) --gen "$(PYTHON) dv/model/long_case.py $(LONG_GEN_OPTIONS) {case} {out}" \
   --build "$(LONG_BUILD_$(LONG_SIM))" --run "$(LONG_RUN_$(LONG_SIM)) +progress=$(LONG_PROGRESS)"
 
 .PHONY: test-long-2p24 test-long-2p24-w64 test-long-2p20-w256 test-long-2p21-coset test-long-2p20-coset-perf \
-  test-long-2p24-coset-l0-w64 test-long-2p16-coset-l0-w64 test-long-3pass
+  test-long-2p24-coset-l0-w64 test-long-2p24-coset-l0-w64-inverse test-long-2p24-coset-l0-w64-forward \
+  test-long-2p16-coset-l0-w64 test-long-3pass
 
 test-long-2p24:
 	$(LONG_RUN) --max-cycles 1000000000 --only long_2p24
@@ -445,6 +459,30 @@ test-long-2p20-coset-perf:
 
 test-long-2p24-coset-l0-w64:
 	$(LONG_RUN) --max-cycles 1000000000 --only long_2p24_coset_l0_w64
+
+# The two jobs of test-long-2p24-coset-l0-w64 as two runs that can go at once, each in its own
+# folder and on LONG_THREADS threads. Both are checked against the inverse transform of the
+# seeded source computed by dv/model/ntt_inverse.c.
+NTT_INVERSE := $(BUILD)/model/ntt_inverse
+LONG_THREADS ?= 2
+LONG_HALVES := test-long-2p24-coset-l0-w64-inverse test-long-2p24-coset-l0-w64-forward
+
+$(NTT_INVERSE): dv/model/ntt_inverse.c
+	mkdir -p $(dir $@)
+	$(CC) -std=gnu11 -O2 -Wall -Wextra -o $@ $<
+
+$(LONG_HALVES): $(NTT_INVERSE)
+$(LONG_HALVES): LONG_GEN_OPTIONS = --reference $(NTT_INVERSE)
+$(LONG_HALVES): TOP_SIM_THREADS = $(LONG_THREADS)
+$(LONG_HALVES): VLT_THREADS = $(LONG_THREADS)
+test-long-2p24-coset-l0-w64-inverse: LONG_OUT_FOLDER = /2p24-coset-inverse
+test-long-2p24-coset-l0-w64-forward: LONG_OUT_FOLDER = /2p24-coset-forward
+
+test-long-2p24-coset-l0-w64-inverse:
+	$(LONG_RUN) --max-cycles 500000000 --only long_2p24_coset_l0_w64_inverse
+
+test-long-2p24-coset-l0-w64-forward:
+	$(LONG_RUN) --max-cycles 500000000 --only long_2p24_coset_l0_w64_forward
 
 # the same kind of job at 2^16 points and LOG_ONCHIP 8, which ends in minutes
 test-long-2p16-coset-l0-w64:
