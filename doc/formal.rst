@@ -172,6 +172,13 @@ the net or assumes exactly what that proof shows.
        earlier
      - k-induction, depth 5
      - ``adder_sum``
+   * - ``mul.adder_wide``
+     - ``bnt_mul_adder`` through its ports, ``WIDTH`` and ``STAGES`` of
+       384 and 6, 393 and 7
+     - none
+     - as ``mul.adder``
+     - k-induction, depth 8
+     - ``adder_sum``
    * - ``mul.leaf``
      - ``bnt_mul_leaf``, ``OP_W`` 5
      - none
@@ -267,10 +274,9 @@ high)·2^h + low.
 Every carry-propagate add stays in place in the proof of the module that
 holds it, so the proofs above cover the adds at 16 bits. ``mul.prefix``
 and ``mul.adder`` prove them on their own, through their ports, also at the
-stage splits of the 256-bit build and at those of the 384-bit build up to
-five stages. The 384-bit build's adds of 384 bits in six stages and of 393
-bits in seven are not proved, because k-induction at depth 5 does not
-close on them, and they are checked in simulation only. Steps 2 and 4 rest on the Karatsuba
+stage splits of the 256-bit and 384-bit builds. The adds of six and seven
+stages are proved apart (``mul.adder_wide``), because k-induction at depth
+5 does not close on them. Steps 2 and 4 rest on the Karatsuba
 identity and on the linearity of K, which are algebra and are not checked
 by a solver. The latencies are
 literal numbers in the harnesses, and ``mul.product`` checks at elaboration
@@ -345,8 +351,8 @@ two to four times the CPU times. ``make -j3 formal`` took 579 seconds
 under that load, and ``make -j8 formal`` was not timed. On an idle 8-core
 machine its wall time is expected to come close to the longest CPU time in
 it, that of ``seq.any_slot`` (165 and 178 seconds in two runs). The rows of
-``mul.adder`` and ``mul.product`` were measured again after their harnesses
-changed, one proof at a time, with a load average of about 17 on the
+``mul.adder``, ``mul.adder_wide`` and ``mul.product`` were measured after
+their harnesses changed, one proof at a time, with a load average of about 17 on the
 machine.
 
 .. list-table::
@@ -388,6 +394,10 @@ machine.
      - k-induction, depth 5
      - 85
      - 56
+   * - ``mul.adder_wide``
+     - k-induction, depth 8
+     - 75
+     - 62
    * - ``mul.leaf``
      - k-induction, depth 3
      - 6
@@ -434,7 +444,8 @@ never three jobs in flight.
    * - multiplier
      - ``FIELD_W`` 16
    * - multiplier parts
-     - the harnesses of ``mul.prefix`` to ``mul.reduce``, ``FIELD_W`` 16
+     - the harnesses of ``mul.prefix`` to ``mul.reduce``, ``FIELD_W`` 16,
+       with the adds of ``mul.adder`` and ``mul.adder_wide`` in one harness
 
 The twins were shown to fail on broken copies of the RTL, made by hand in a
 build folder. These are deliberate test bugs and none of them is in the
@@ -479,7 +490,7 @@ project.
    * - ``bnt_mul_adder``
      - carry between stages dropped
      - ``adder_sum`` (no adder of the 16-bit multiplier has two stages)
-     - ``mul.adder`` fails at step 2
+     - ``mul.adder`` fails at step 2, ``mul.adder_wide`` at step 6
    * - ``bnt_mul_leaf``
      - one partial product row shifted one column too far
      - ``leaf_product``, ``product_value``, ``mul_identity``

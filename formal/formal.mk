@@ -5,7 +5,7 @@ FORMAL_TIMEOUT ?= 1800
 
 # proofs as unit.task, each a task of the unit's script in formal/<unit>
 FORMAL_PROOFS := fifo.depth3 fifo.depth4 fifo.depth16 dma.tags cmdq.ring5 seq.owners seq.any_slot \
-  mul.prefix mul.adder mul.leaf mul.tree mul.product mul.low mul.reduce mul.full
+  mul.prefix mul.adder mul.adder_wide mul.leaf mul.tree mul.product mul.low mul.reduce mul.full
 FORMAL_SBY_fifo := fifo.sby
 FORMAL_SBY_dma := dma.sby
 FORMAL_SBY_cmdq := cmdq.sby

@@ -6,8 +6,8 @@ module bnt_mul_parts_formal_tb #(
   localparam logic [FIELD_W-1:0] P = 16'h3001;
 
   logic clk = 1'b0;
-  logic [287:0] a;
-  logic [287:0] b;
+  logic [415:0] a;
+  logic [415:0] b;
   logic carry;
   logic [125:0][31:0] rows;
   logic [FIELD_W-1:0] x;
@@ -24,10 +24,13 @@ module bnt_mul_parts_formal_tb #(
       .i_carry(carry)
   );
 
-  bnt_mul_adder_formal u_adder (
+  bnt_mul_adder_formal #(
+      .FIRST(0),
+      .LAST (16)
+  ) u_adder (
       .i_clk  (clk),
-      .i_a    (a[264:0]),
-      .i_b    (b[264:0]),
+      .i_a    (a[392:0]),
+      .i_b    (b[392:0]),
       .i_carry(carry)
   );
 
@@ -59,10 +62,12 @@ module bnt_mul_parts_formal_tb #(
   );
 
   // wide words with runs of ones and zeros, so that long carries occur
-  function automatic logic [287:0] pick_word();
-    logic [287:0] word;
-    for (int i = 0; i < 9; i++) word[32*i+:32] = $urandom;
-    case ($urandom_range(3, 0))
+  function automatic logic [415:0] pick_word();
+    logic [415:0] word;
+    for (int i = 0; i < 13; i++) word[32*i+:32] = $urandom;
+    case ($urandom_range(
+        3, 0
+    ))
       0: word = '1;
       1: word = word | (word << 1) | (word << 2) | (word << 3);
       2: word = word & (word << 1) & (word << 2);
@@ -73,7 +78,9 @@ module bnt_mul_parts_formal_tb #(
 
   // operands below the modulus, with the edge values 0, 1 and p - 1 often
   function automatic logic [FIELD_W-1:0] pick_operand();
-    case ($urandom_range(7, 0))
+    case ($urandom_range(
+        7, 0
+    ))
       0: return '0;
       1: return FIELD_W'(1);
       2: return P - 1'b1;

@@ -1,6 +1,7 @@
 [tasks]
 prefix parts
 adder parts
+adder_wide parts
 leaf parts
 tree parts
 product parts
@@ -12,6 +13,7 @@ full
 parts: mode prove
 prefix: depth 2
 adder: depth 5
+adder_wide: depth 8
 leaf: depth 3
 tree: depth 1
 low: depth 3
@@ -29,6 +31,8 @@ prefix: read_slang -D SYNTHESIS --top bnt_prefix_adder_formal bnt_prefix_adder.s
 prefix: prep -top bnt_prefix_adder_formal
 adder: read_slang -D SYNTHESIS --top bnt_mul_adder_formal bnt_pkg.sv bnt_prefix_adder.sv bnt_mul_adder.sv bnt_mul_adder_formal.sv
 adder: prep -top bnt_mul_adder_formal
+adder_wide: read_slang -D SYNTHESIS --top bnt_mul_adder_formal -G FIRST=15 -G LAST=16 bnt_pkg.sv bnt_prefix_adder.sv bnt_mul_adder.sv bnt_mul_adder_formal.sv
+adder_wide: prep -top bnt_mul_adder_formal
 leaf: read_slang -D SYNTHESIS --top bnt_mul_leaf_formal bnt_pkg.sv bnt_prefix_adder.sv bnt_mul_tree.sv bnt_mul_adder.sv bnt_mul_leaf.sv bnt_mul_leaf_formal.sv
 leaf: prep -top bnt_mul_leaf_formal
 tree: read_slang -D SYNTHESIS --top bnt_mul_tree_formal bnt_pkg.sv bnt_mul_tree.sv bnt_mul_tree_formal.sv
