@@ -287,7 +287,7 @@ package bnt_pkg;
 
   // multiplier constants
 
-  // widest field of any multiplier build, the modulus parameters and constants are this wide
+  // widest field of any multiplier build, and the width of the modulus and its constants
   localparam int unsigned MUL_MAX_W = 384;
   localparam int unsigned MUL_DOUBLE_W = 2 * MUL_MAX_W;
 

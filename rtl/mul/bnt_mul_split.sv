@@ -20,8 +20,8 @@ module bnt_mul_split
   assign a_digits = i_a;
   assign b_digits = i_b;
 
-  // Half sums are kept as sums of digits, so a leaf operand is one add of the digits that its
-  // three levels select. The other rows are zero to give every leaf the same latency.
+  // half sums are kept as sums of digits, so a leaf operand is one add of the digits that its
+  // three levels select. the other rows are zero to give every leaf the same latency.
   for (genvar leaf = 0; leaf < MUL_LEAVES; leaf++) begin : g_leaf
     logic [MUL_DIGITS-1:0][LEAF_W-1:0] x_rows;
     logic [MUL_DIGITS-1:0][LEAF_W-1:0] y_rows;
