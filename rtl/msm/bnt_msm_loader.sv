@@ -547,11 +547,13 @@ module bnt_msm_loader
   assign o_y = out_item.y;
   assign o_inf = out_item.infinity;
   assign o_scalar = out_item.scalar;
-  assign o_bad_valid = bad_valid_r;
+  // a finished pass shows its outcome until the next start, and not in the start cycle itself
+  assign o_bad_valid = bad_valid_r && !i_start;
   assign o_bad_index = bad_index_r;
   assign o_bad_point = bad_point_r;
   assign o_bad_scalar = bad_scalar_r;
-  assign o_done = pass_active_r && !stopped_r && !rel_more_r && !s1_valid_r && out_empty;
+  assign o_done = pass_active_r && !stopped_r && !rel_more_r && !s1_valid_r && out_empty &&
+      !i_start;
   assign o_idle = outstanding_r == '0 && !req_valid_r && !check_valid_r && !s1_valid_r &&
       out_empty && !slot_done_r && (aborting_r || !rel_more_r);
 

@@ -423,6 +423,14 @@ module bnt_msm_stream_tb
     item_ready <= !sink_hold && !(sink_stall_pct != 0 && random_int(100) < sink_stall_pct);
   end
 
+  // a fault stays with its pass, and no pass begins with one shown
+  always @(posedge clk) begin
+    if (rst_n && start && (bad_valid || loader_done)) begin
+      check(1'b0, $sformatf("pass starts with fault %0d or done %0d shown", bad_valid,
+                            loader_done));
+    end
+  end
+
   // errors reported by the dma in this pass
   axi_error_t errors[$];
 
