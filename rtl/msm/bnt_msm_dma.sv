@@ -86,7 +86,8 @@ module bnt_msm_dma
     logic [AXI_ADDR_W-1:0]   addr;
   } burst_t;
 
-  // ports open one cycle after reset
+  // Ports open one cycle after reset. The bus valids and readies are also gated by the reset
+  // itself, so that they are low from its first cycle, before the registers have cleared.
   logic active_r;
 
   always_ff @(posedge i_clk) begin
@@ -178,7 +179,7 @@ module bnt_msm_dma
     end
   end
 
-  assign o_axi_arvalid = ar_valid_r;
+  assign o_axi_arvalid = ar_valid_r && i_rst_n;
   assign o_axi_arid = ar_id_r;
   assign o_axi_araddr = ar_addr_r;
   assign o_axi_arlen = ar_len_r;
@@ -198,7 +199,7 @@ module bnt_msm_dma
   burst_t [ID_ENTRIES-1:0] burst_r;
   burst_t r_burst;
 
-  assign o_axi_rready = rready_r;
+  assign o_axi_rready = rready_r && i_rst_n;
   assign r_desc = r_valid_r && r_id_r == MSM_DESC_ID;
   assign r_data = r_valid_r && r_id_r != MSM_DESC_ID;
   assign r_burst = burst_r[r_id_r];
@@ -362,17 +363,17 @@ module bnt_msm_dma
     if (b_hs) b_resp_r <= i_axi_bresp;
   end
 
-  assign o_axi_awvalid = aw_valid_r;
+  assign o_axi_awvalid = aw_valid_r && i_rst_n;
   assign o_axi_awid = '0;
   assign o_axi_awaddr = aw_addr_r;
   assign o_axi_awlen = aw_len_r;
   assign o_axi_awsize = BEAT_SIZE;
   assign o_axi_awburst = AXI_BURST_INCR;
-  assign o_axi_wvalid = w_valid_r;
+  assign o_axi_wvalid = w_valid_r && i_rst_n;
   assign o_axi_wdata = w_data_r;
   assign o_axi_wstrb = w_strb_r;
   assign o_axi_wlast = w_last_r;
-  assign o_axi_bready = bready_r;
+  assign o_axi_bready = bready_r && i_rst_n;
   assign o_result_done = result_done_r;
   assign o_status_done = status_done_r;
   assign o_result_resp = b_resp_r;

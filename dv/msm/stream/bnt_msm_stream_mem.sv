@@ -114,7 +114,6 @@ module bnt_msm_stream_mem
   int unsigned rburst_r;
   logic [AXI_ID_W-1:0] last_rid_r;
   logic last_rlast_r;
-  logic rst_seen_r = 1'b0;
 
   assign o_axi_awready = awready_r && i_rst_n;
   assign o_axi_wready = wready_r && i_rst_n;
@@ -317,11 +316,10 @@ module bnt_msm_stream_mem
     end
   end
 
-  // the block offers nothing in reset, after its first reset cycle
+  // the block offers nothing in reset, from its first cycle
   always @(posedge i_clk) begin
-    rst_seen_r <= !i_rst_n;
-    if (!i_rst_n && rst_seen_r && (i_axi_arvalid || i_axi_awvalid || i_axi_wvalid ||
-                                   i_axi_rready || i_axi_bready)) begin
+    if (!i_rst_n && (i_axi_arvalid || i_axi_awvalid || i_axi_wvalid || i_axi_rready ||
+                     i_axi_bready)) begin
       violation("valid or ready from the block in reset");
     end
   end
