@@ -86,7 +86,8 @@ module bnt_msm_dma
     logic [AXI_ADDR_W-1:0]   addr;
   } burst_t;
 
-  // ports open one cycle after reset
+  // Ports open one cycle after reset. The bus valids and readies are also gated by the reset
+  // itself, so that they are low from its first cycle, before the registers have cleared.
   logic active_r;
 
   always_ff @(posedge i_clk) begin
@@ -178,7 +179,6 @@ module bnt_msm_dma
     end
   end
 
-  // valid and ready outputs drop in the first cycle of reset, before their registers clear
   assign o_axi_arvalid = ar_valid_r && i_rst_n;
   assign o_axi_arid = ar_id_r;
   assign o_axi_araddr = ar_addr_r;
