@@ -10,9 +10,9 @@ lint-msm-%:
 	$(call LINT_VERILATOR_TOP,bnt_msm_top) dv/lint/bnt_msm_top.vlt -F rtl/msm.f $(msm_$*_PARAMS)
 	$(call LINT_SLANG_TOP,bnt_msm_top) -F dv/lint/slang.f -F rtl/msm.f $(msm_$*_PARAMS)
 
-elab-msm: ELAB_MACROS := dv/lint/macro_ports.sv
-elab-msm:
-	$(call ELAB_LINT_TOP,bnt_msm_top) -F rtl/msm.f
+elab-msm-%: ELAB_MACROS := dv/lint/macro_ports.sv
+elab-msm-%:
+	$(call ELAB_LINT_TOP,bnt_msm_top) -F rtl/msm.f $(msm_$*_PARAMS)
 
 # more segments than buckets must stop elaboration with the reducer's message
 test-msm-segments-check:
@@ -22,7 +22,7 @@ test-msm-segments-check:
 	grep -q 'REDUCE_SEGMENTS' $(BUILD)/msm-segments/elab.log
 
 MSM_LINT += $(addprefix lint-msm-,$(MSM_BUILDS))
-MSM_ELAB += elab-msm
+MSM_ELAB += $(addprefix elab-msm-,$(MSM_BUILDS))
 MSM_UNIT_TESTS += test-msm-segments-check
 
-.PHONY: elab-msm test-msm-segments-check
+.PHONY: test-msm-segments-check
