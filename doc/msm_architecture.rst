@@ -556,8 +556,9 @@ An issue is allowed while fewer than three items sit in the read stage and
 the queue together, which sustains one item a cycle. When a slot's last
 item issues, the slot's arrival bits clear and the slot is free for chunk
 c + 8. ``i_abort`` stops requests and releases at once. Beats that still
-arrive are counted and dropped without a RAM write, and the queue is
-emptied with ``o_valid`` low. ``o_idle`` is high when no requested beat is
+arrive are counted and dropped without a RAM write. Items already in the
+queue are still offered until taken, so an offered item is never
+withdrawn. ``o_idle`` is high when no requested beat is
 outstanding, no request is offered and no item is in the read stage, the
 queue or the slots of an unfinished pass.
 
