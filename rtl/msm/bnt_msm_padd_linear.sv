@@ -257,15 +257,24 @@ module bnt_msm_padd_linear
       logic carry_low;
       logic carry_high;
 
-      bnt_msm_padd_chunk #(
+      bnt_prefix_adder #(
           .WIDTH(HIGH - LOW)
-      ) u_chunk (
-          .i_a         (candidate_rows[candidate][ROW_SUM][HIGH-1:LOW]),
-          .i_b         (candidate_rows[candidate][ROW_CARRY][HIGH-1:LOW]),
-          .o_sum       (sum_low),
-          .o_sum_plus  (sum_high),
-          .o_carry     (carry_low),
-          .o_carry_plus(carry_high)
+      ) u_adder_low (
+          .i_a    (candidate_rows[candidate][ROW_SUM][HIGH-1:LOW]),
+          .i_b    (candidate_rows[candidate][ROW_CARRY][HIGH-1:LOW]),
+          .i_carry(1'b0),
+          .o_sum  (sum_low),
+          .o_carry(carry_low)
+      );
+
+      bnt_prefix_adder #(
+          .WIDTH(HIGH - LOW)
+      ) u_adder_high (
+          .i_a    (candidate_rows[candidate][ROW_SUM][HIGH-1:LOW]),
+          .i_b    (candidate_rows[candidate][ROW_CARRY][HIGH-1:LOW]),
+          .i_carry(1'b1),
+          .o_sum  (sum_high),
+          .o_carry(carry_high)
       );
 
       always_ff @(posedge i_clk) begin
