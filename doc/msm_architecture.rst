@@ -214,6 +214,149 @@ response or an abort it stops the loader and the reducer, waits until the
 DMA, loader, recoder, scheduler and reducer are idle and the adder has
 drained, and reports the outcome.
 
+Point adder design
+------------------
+
+The adder (``bnt_msm_padd``) holds twelve ``bnt_mont_mul`` instances in two
+levels of six and one ``bnt_msm_padd_steps``, which contains the rest: the
+operand registers, the pre-adds, the middle step, the post step and the
+valid and tag pipelines. It computes the complete addition for a = 0 of
+Renes, Costello and Batina (Complete addition formulas for prime order
+elliptic curves, Algorithm 7) with b3 = 3 ``CURVE_B``, so it returns the
+same projective representative as that algorithm. Every value that passes
+between steps is canonical.
+
+Linear steps
+~~~~~~~~~~~~
+
+Every addition, subtraction and b3 product is one ``bnt_msm_padd_linear``,
+which computes v mod q for v = c_a a + c_b b + c_c c + k q with canonical
+a, b and c, small signed coefficients and an offset k that keeps v
+positive. With P the sum of the positive coefficients, v lies below
+B q, where B = k + P. The terms and the constant are compressed into two
+carry-save rows modulo 2^``FIELD_W``, a negative term entering as its
+inverted rows with one added to the constant for each.
+
+When B is above 2 the quotient is estimated from the terms' bits above a
+shift s, the largest for which (sum of |c| + 2) x 2^s is at most q. A
+table of ceil(j q / 2^s) gives the largest quotient j that the estimate
+proves, and a second table of -j q mod 2^``FIELD_W`` adds -j q and
+-(j + 1) q to the rows. The first candidate is then in [0, 2q), and the
+second, one q lower, is taken when its sign bit is clear. When B is 2 the
+quotient is 0 and the estimate stage is left out. Both candidates are
+added in six chunks (64 bits at 384) with a carry in of 0 and of 1, and
+the next stage resolves the chunk carries and picks the candidate, so no
+stage holds a carry chain longer than one chunk.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Value
+     - B at b = 4
+     - Cycles
+   * - pre-add
+     - X1 + Y1, X2 + Y2, Y1 + Z1, Y2 + Z2, X1 + Z1, X2 + Z2
+     - 2
+     - 2
+   * - middle
+     - t3 - t0 - t1 + 2q, t4 - t1 - t2 + 2q, 3 t0
+     - 3
+     - 4
+   * - middle
+     - t1 + b3 t2, t1 - b3 t2 + b3 q
+     - 13
+     - 4
+   * - middle
+     - b3 (t5 - t0 - t2 + 2q)
+     - 36
+     - 4
+   * - post
+     - t3t1 - t4y + q, t1z + yx, zt4 + xt3
+     - 2
+     - 2
+
+Pipeline
+~~~~~~~~
+
+Cycle 0 is the cycle in which ``i_valid`` is high. The first three
+products (X1X2, Y1Y2, Z1Z2) take their operands from a two-cycle delay of
+the operand registers, so all six products of a level start together.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycles
+     - Stage
+   * - 1
+     - operand registers
+   * - 2
+     - pre-adds: carry-save rows and chunk sums
+   * - 3
+     - pre-adds: chunk carries and choice, first-level operands registered
+   * - 4 to 43
+     - first-level products t0 to t5 (``MSM_MUL_LATENCY``)
+   * - 44
+     - middle step: carry-save rows and quotient estimates
+   * - 45
+     - middle step: quotients from the threshold tables, candidate rows
+   * - 46
+     - middle step: chunk sums
+   * - 47
+     - middle step: chunk carries and choice, second-level operands
+       registered
+   * - 48 to 87
+     - second-level products
+   * - 88
+     - post step: carry-save rows and chunk sums
+   * - 89
+     - post step: chunk carries and choice, ``o_sum`` registered
+
+``PADD_LATENCY`` is 89. The stages of ``bnt_msm_padd_steps`` do not depend
+on ``FIELD_W`` and the multipliers pad to ``MSM_MUL_LATENCY``, so the
+latency is the same at every width. A ``PADD_LATENCY`` above the adder's
+own 89 cycles is filled by a delay on the sum. The valid pipeline is the
+only reset state, and the data registers have no reset.
+
+Assertions check that every addition leaves exactly ``PADD_LATENCY``
+cycles after it entered and that no other sum leaves, that the
+coordinates of every sum and of every operand into either level are
+canonical, and that the input coordinates are canonical.
+
+Results
+~~~~~~~
+
+The unit benches compare every sum projectively (all 2 x 2 minors of the
+two triples vanish and neither is zero) with the reference model, and at
+384 bits a quarter of the pairs with py_ecc's BLS12-381 G1 arithmetic.
+The pairs are random points, P + P with the same and with a scaled
+representative, P + (-P), P + O, O + P and O + O (O also scaled), points
+with Z other than one from earlier sums and from scaling, issued in runs
+every cycle, with short gaps and with gaps that drain the adder. Each
+bench ends with a reset while sums leave and more are in flight, followed
+by an addition in the first cycle out of reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Build
+     - Result
+   * - ``make test-msm-padd-64``
+     - 64 bits, test curve (q = 0x3fffffffffffffc7, b = 2)
+     - 2,000 pairs, every sum correct
+   * - ``make test-msm-padd-384``
+     - 384 bits, BLS12-381
+     - 300 pairs, 75 of them against py_ecc, every sum correct
+   * - ``make synth-msm-padd``
+     - ``bnt_msm_padd_steps`` at 384 bits, 320 MHz, ASAP7 slow corner
+     - worst setup slack 28 ps, 227,072 cells (47,576 registers), area
+       32,091 um^2
+
+Synthesis takes the adder without its twelve multipliers, which come to
+millions of cells at 384 bits. The multiplier is synthesized alone by its
+own target.
+
 Bucket RAM and scheduler design
 -------------------------------
 
