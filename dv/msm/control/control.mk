@@ -6,9 +6,15 @@ msm_full_PARAMS :=
 msm_narrow_PARAMS := -GFIELD_W=64 "-GMODULUS=384'h3fffffffffffffc7" -GCURVE_B=2 \
   "-GSCALAR_MODULUS=256'hfff1" -GWINDOW_BITS=4 -GWINDOWS_PER_PASS=2 -GREDUCE_SEGMENTS=2
 
-lint-msm-%:
-	$(call LINT_VERILATOR_TOP,bnt_msm_top) dv/lint/bnt_msm_top.vlt -F rtl/msm.f $(msm_$*_PARAMS)
-	$(call LINT_SLANG_TOP,bnt_msm_top) -F dv/lint/slang.f -F rtl/msm.f $(msm_$*_PARAMS)
+# Verilator runs out of memory on the full-width top with its twelve 384-bit multipliers, so the
+# full build is linted by slang here and by Verilator unit by unit at 384 bits (lint-mul-384,
+# lint-msm-padd, lint-msm-stream, lint-msm-accum)
+lint-msm-full:
+	$(call LINT_SLANG_TOP,bnt_msm_top) -F dv/lint/slang.f -F rtl/msm.f $(msm_full_PARAMS)
+
+lint-msm-narrow:
+	$(call LINT_VERILATOR_TOP,bnt_msm_top) dv/lint/bnt_msm_top.vlt -F rtl/msm.f $(msm_narrow_PARAMS)
+	$(call LINT_SLANG_TOP,bnt_msm_top) -F dv/lint/slang.f -F rtl/msm.f $(msm_narrow_PARAMS)
 
 elab-msm-%: ELAB_MACROS := dv/lint/macro_ports.sv
 elab-msm-%:
