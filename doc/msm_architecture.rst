@@ -402,7 +402,11 @@ issues into it until the write of its sum. Each cycle:
    issue, which frees a queue entry, or when the queue is not full.
 #. With the queue full and both the head and the stream item blocked, the
    stream stalls.
-#. With no stream item and a blocked head, the head is moved to the tail.
+#. A blocked head is moved to the tail in every cycle in which no stream
+   item is pushed, so the entries behind it are tried in turn. Because the
+   top window of a 255-bit scalar at c = 10 has only 29 buckets, a queue
+   that waited on its head filled with that window's entries and held the
+   last pass to about a quarter of an addition a cycle.
 
 A stream item whose bucket is free waits while the retry head issues,
 because only one accumulation can enter the adder in a cycle. Note that

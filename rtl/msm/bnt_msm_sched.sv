@@ -172,7 +172,10 @@ module bnt_msm_sched
   assign issue_head = head_free;
   assign issue_stream = !head_free && stream_free;
   assign push_stream = stream_busy && (issue_head || !queue_full);
-  assign rotate = !head_empty && !head_free && !stream_valid;
+  // a blocked head moves to the tail whenever the stream leaves the queue's push port free, so
+  // that one busy bucket at the head does not hold back the entries behind it. the top window
+  // has few buckets and fills the queue with them otherwise.
+  assign rotate = !head_empty && !head_free && !push_stream;
   assign issue = issue_head || issue_stream;
   assign issue_addr = issue_head ? {head.window, head.bucket} : {stream.window, stream.bucket};
   assign stream_pop = issue_stream || push_stream;
