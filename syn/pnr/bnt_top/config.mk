@@ -11,9 +11,13 @@ export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export GDS_ALLOW_EMPTY = fake.*
 
-# Each macro has its pins on one side edge, on the layer that its neighbours block, so the
-# channels between macros are kept wide enough for every pin to turn upwards.
-export MACRO_PLACE_HALO = 10 4
+# The macros are placed by the script in four columns, with their pins off the M5 tracks.
+export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))macro_place.tcl
+export MACRO_PLACE_HALO = 2 2
 
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.55
+
+# Hold is repaired to 20 ps rather than to zero, because routing and extraction take a few
+# picoseconds from ends that the repair after global routing leaves just meeting hold.
+export HOLD_SLACK_MARGIN = 20
