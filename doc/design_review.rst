@@ -127,9 +127,8 @@ First review
        units as blocks of their own, and the top level at one lane,
        2^10-entry buffers and a 64-bit field. The full design goes through
        synthesis and timing.
-     - ``make synth`` and ``make pnr`` (the multiplier, the lane, the
-       twiddle unit and both DMA units route with no router violation, and
-       the reduced top level does not route clean, see the known issues)
+     - ``make synth`` and ``make pnr`` (every block routes with no router
+       violation and no negative setup or hold slack)
    * - R12
      - A four-step tile with 64-byte aligned addresses could cross a 4 KiB
        boundary.
@@ -347,9 +346,9 @@ field.
      - latent, minor
      - The source field is masked to the lanes that exist.
      - Every one-lane case (``sweep_w16_o6_l1``,
-       ``macros_resident_w64_o10_l1``), ``make gls-synth``, ``make gls``
-       and ``make equiv`` on the netlist of the reduced top level's layout,
-       which does not route clean (see the README).
+       ``macros_resident_w64_o10_l1``), ``make gls-synth``, and
+       ``make gls`` and ``make equiv`` on the routed netlist of the reduced
+       top level.
    * - A3
      - After a queue error, software writes ``CTRL`` with ENABLE and ABORT
        both set. The specification did not say whether

@@ -1122,11 +1122,9 @@ budget counts as a failure.
 
 The references of the reduced top level and of the write DMA hold x
 constants, so their proofs let the netlist take any value where the RTL
-gives x. The reduced top level does not route clean, and its proof and
-gate-level cases run on the netlist of that layout, which holds every cell
-and connection although its wires have spacing faults. In the write DMA
-the reference holds x as the unused arm of the store registers' data
-select, and whether that is the only source was not traced.
+gives x. In the write DMA the reference holds x as the unused arm of the
+store registers' data select, and whether that is the only source was not
+traced.
 
 ``make gls`` runs the cases of ``dv/tests/cases/gls`` on the routed
 netlist of the reduced top level, and ``make gls-synth`` on its synthesized
@@ -1271,8 +1269,7 @@ The checks below are missing or partial. Each is given with its reason.
   on registers without reset with an incomplete trace.
 - The gate-level runs are simulated without delays, so they check neither
   setup nor hold, and their check for unknown values covers the control
-  outputs, not the address and data payloads. The routed netlist of the
-  reduced top level comes from a layout that does not route clean.
+  outputs, not the address and data payloads.
 - The simulator runs ``bnt_top`` in two states, so an unknown read from a
   register-file macro model shows as a defined value in the top-level and
   address generator runs. The RAM wrapper's assertion catches such a read,

@@ -150,15 +150,27 @@ constraints in `syn/*.sdc`.
 |---|---|
 | `bnt_mont_mul` | `FIELD_W` 256 |
 | `bnt_lane` | `FIELD_W` 256 |
-| `bnt_twiddle` | `LANES` 1, `LOG_ONCHIP` 8, `FIELD_W` 256, 36 register-file macros |
+| `bnt_twiddle` | `LANES` 1, `LOG_ONCHIP` 8, `FIELD_W` 256, 36 register-file macros, hold repaired to a margin of 20 ps |
 | `bnt_dma_rd`, `bnt_dma_wr` | `LOG_ONCHIP` 12, `FIELD_W` 256 |
-| `bnt_top`, reduced | `LANES` 1, `LOG_ONCHIP` 10, `FIELD_W` 64, modulus 0x7ffffff900000001, scratchpad and twiddle RAMs in 32 register-file macros |
+| `bnt_top`, reduced | `LANES` 1, `LOG_ONCHIP` 10, `FIELD_W` 64, modulus 0x7ffffff900000001, scratchpad and twiddle RAMs in 32 register-file macros placed by `syn/pnr/bnt_top/macro_place.tcl`, hold repaired to a margin of 20 ps |
 
 The reduced top level keeps every unit and its scratchpad banks in macros,
 with one lane and a 64-bit field so that it lays out in minutes. Setup is
 checked at the WC corner with a clock uncertainty of 60 ps and hold at the
 BC corner with 20 ps. The reset input is a false path before placement,
 because resets are left unbuffered until clock tree synthesis.
+
+The 32 macros of the reduced top level are placed by a script in four
+columns, with their pins facing the standard cells. The 128x64 register
+file has its M4 supply rails 0.048 um inside its pin edge, so a via from M5
+onto a pin, or onto a wire run inward from it, breaks the M4 spacing to
+those rails. The script therefore places every pin column halfway between
+two M5 tracks, clear of the M5 straps, and blocks M5 over it, so that the
+pins are reached on M4 from outside the macro. Under the automatic macro
+placement the router left 5,101 violations, 5,042 of them within 0.5 um
+of a pin edge and 4,839 on the 15 macros whose pins lay within 0.011 um of
+an M5 track. The 64x64 register file of the twiddle unit has its rails
+0.096 um inside the edge and routes clean under the automatic placement.
 
 ## Measured results
 
@@ -196,12 +208,12 @@ modules and the twiddle index mask of one-lane builds.
 | full design, 4 lanes, 2^12 scratchpad, slow corner, 3,125 ps | worst setup slack +135.6 ps, total negative slack 0, 1,555,856 cells, 383,664 um^2 | no negative slack | `make synth` |
 | multiplier, routed | setup +1,217.6 ps, hold +3.5 ps, 251,768 cells, 71,103 um^2 core at 53.1%, no router violation, every net routed | no negative setup or hold slack, no router violation | `make pnr` |
 | lane, routed | setup +1,185.2 ps, hold +2.4 ps, 327,946 cells, 91,969 um^2 core at 53.6%, no router violation, every net routed | as above | `make pnr` |
-| twiddle unit, routed | setup +951.3 ps, hold -3.9 ps (total -19.2 ps at BC), 296,715 cells, 133,353 um^2 core at 38.4%, no router violation, every net routed | as above | `make pnr` |
+| twiddle unit, routed | setup +821.6 ps, hold +7.9 ps, 316,162 cells (296,715 before the hold margin), 133,353 um^2 core at 39.6%, no router violation, every net routed | as above | `make pnr-bnt_twiddle` |
 | read DMA, routed | setup +870.5 ps, hold +14.7 ps, 17,644 cells, no router violation, every net routed | as above | `make pnr` |
 | write DMA, routed | setup +857.8 ps, hold +10.7 ps, 18,751 cells, no router violation, every net routed | as above | `make pnr` |
-| reduced top level, routed | not closed: 5,101 router violations left after six rounds, nearly all on M4 and M5 beside the macros, so the flow keeps no parasitics and writes no timing report | as above | `make pnr` |
-| equivalence of routed netlists with their RTL | 6 of 6 blocks proved: multiplier (133 s), lane (158 s), twiddle unit (139 s), read DMA (6 s), write DMA (6 s), reduced top level (158 s, unknown RTL values as don't care, on the netlist of the layout that did not close) | every block proved | `make equiv` |
-| gate-level cases, routed reduced top level, from X | 4 passed, 0 failed, on the netlist of the layout that did not close | all pass | `make gls` |
+| reduced top level, routed | setup +318.1 ps, hold +15.1 ps, 200,959 cells, 109,074 um^2 core at 33.7%, no router violation, every net routed | as above | `make pnr-bnt_top` |
+| equivalence of routed netlists with their RTL | 6 of 6 blocks proved: multiplier (133 s), lane (158 s), twiddle unit (746 s), read DMA (6 s), write DMA (6 s), reduced top level (205 s, unknown RTL values as don't care) | every block proved | `make equiv`, for the twiddle unit and the reduced top level `make equiv-bnt_twiddle` and `make equiv-bnt_top` |
+| gate-level cases, routed reduced top level, from X | 4 passed, 0 failed | all pass | `make gls` |
 | gate-level cases, synthesized reduced top level, from X | 4 passed, 0 failed | all pass | `make gls-synth` |
 | line and branch coverage of `rtl/` | 99.4% lines (2,574 of 2,590), 98.7% branches (1,102 of 1,116) | at least 90% | `make coverage` |
 | top-level cases | 147 passed, 0 failed in `make test`; 7 passed, 0 failed in `make test-release` | all pass | `make test`, `make test-release` |
@@ -222,14 +234,11 @@ long runs with their wall times in the test plan as well.
   write, so it does not complete within 7,000 cycles. The target is met as
   the period of back-to-back jobs (6,190 cycles). A lone job must cross the
   bus twice and build its tables first.
-- The reduced top level does not route clean. The router leaves 5,101
-  violations after six rounds, nearly all spacing and short faults on M4
-  and M5 beside the register-file macros, so the flow writes no timing
-  report for it and `make pnr` fails. Earlier layouts with other macro halos left between 2,177
-  and 3,746 violations. `make equiv` and `make gls` run on the
-  netlist of that layout, which is complete even though its wires are not.
-- The twiddle unit misses hold at the BC corner by 3.9 ps (total -19.2 ps)
-  after routing (`make pnr`). Two layouts were made and the miss is left.
+- The 128x64 register file's own M4 supply rails lie 0.024 um from the
+  inner ends of its pins, closer than the 0.072 um that M4 asks beside
+  wide metal. The router reports no violation there, and no design rule
+  deck for ASAP7 beyond the router's own check is run, so this spacing
+  within the macro's abstract is left unchecked.
 - Hold is checked with a clock uncertainty of 20 ps and setup with 60 ps.
   With 60 ps for both, tens of thousands of hold violations were left after
   hold repair had reached its buffer limit.
