@@ -236,9 +236,8 @@ long runs with their wall times in the test plan as well.
   bus twice and build its tables first.
 - The 128x64 register file's own M4 supply rails lie 0.024 um from the
   inner ends of its pins, closer than the 0.072 um that M4 asks beside
-  wide metal. The router reports no violation there, and no design rule
-  deck for ASAP7 beyond the router's own check is run, so this spacing
-  within the macro's abstract is left unchecked.
+  wide metal. The router reports no violation there, and the macro's cell
+  is left empty in the GDS, so no check of the layout covers that spacing.
 - Hold is checked with a clock uncertainty of 20 ps and setup with 60 ps.
   With 60 ps for both, tens of thousands of hold violations were left after
   hold repair had reached its buffer limit.
