@@ -681,12 +681,18 @@ and 61, which benches kill, and reported those copies as not equivalent.
    * - ``bitrev_halt``
      - 62
      - ``bnt_seq_bitrev`` in ``bnt_proof_bitrev``, reset in the first
-       cycle
+       cycle, with pass sizes above ``LOG_ONCHIP``, done events only for
+       accepted requests, and the slot, addresses and done index and
+       address fields at zero
      - ``LOG_ONCHIP`` 4, ``FIELD_W`` 16
    * - ``queue_ring_size``
      - 64
      - ``bnt_csr`` and ``bnt_cmd_queue`` connected as in ``bnt_top``
-       (``bnt_proof_queue``), reset in the first cycle
+       (``bnt_proof_queue``), reset in the first cycle, with descriptor
+       beats only after an accepted fetch, results only for jobs handed
+       over, status write done events only after an accepted status write,
+       descriptors holding their control field alone and APB write data
+       its three lowest bits
      - ``LANES`` 1, ``LOG_ONCHIP`` 4, ``FIELD_W`` 16
    * - ``stream_issue_synth``
      - 49
@@ -880,6 +886,9 @@ table and the directed row, in 886 s (1,686 s of CPU).
 The target failed in that run on rows 62, 64 and 83. The table names
 ``case:mixed_stream`` for row 83, which it survives, and its waiver stands
 beside that of row 29. Rows 62 and 64 are described in the gaps below.
+After their proof wrappers were narrowed, the two rows were run again
+alone (``mutants.py run --ids 62`` and ``--ids 64``), and both proofs
+ended undecided, in 129 s and 458 s. The whole target was not run again.
 
 Long runs
 ---------
@@ -1214,20 +1223,39 @@ The checks below are missing or partial. Each is given with its reason.
 - Rows 62 and 64 of the deliberate test bugs have neither a kill, a proof
   nor a waiver. They are listed with their reasons in
   ``mutants/unresolved.csv``, which ``make mutants`` reports without
-  failing, and in the known issues of the README. Row 62 lets the
-  bit-reversal scan take a step after the pass has halted. By reading the
-  RTL, no request leaves while the pass is halted, the halt holds until
-  the pass ends and the scan restarts with the next pass, but its proof
-  (``bitrev_halt``) is not decided. ABC's ``pdr`` on the reduced miter of
-  row 62 was also run by hand for about 8 minutes, and for 3 minutes after
-  ``&scorr``, and decided nothing. Row 64 blocks descriptor fetches at a
-  ring size of 1 instead of 0. By reading, the fetch index and
-  ``RING_HEAD`` are always 0 at either size, so no fetch starts, but its
-  proof (``queue_ring_size``) found the two designs different in frame 19.
-  The trace was not read. The wrapper leaves the sequencer's results and
-  the status write responses free, so it can complete a job that was
-  never fetched and move ``RING_TAIL``, which the block does not do, and
-  that may be the cause. No case was written for it.
+  failing, and in the known issues of the README. By reading the RTL,
+  neither fault can be seen at the block's ports or at its own unit's
+  ports under the rules that the unit asserts on its inputs, so no case
+  was written for either.
+- Row 62 lets the bit-reversal scan step after the pass has halted. No
+  request leaves while the pass is halted, the halt holds until the pass
+  ends, the end of the pass and its status do not depend on the scan
+  while it is halted, and the next pass restarts the scan. Its proof
+  (``bitrev_halt``) now keeps the unit's input rules and holds the slot,
+  the addresses and the done events' index and address fields at zero,
+  which leaves 386 registers in the miter. ``dprove`` did not decide it
+  in 117 s, ``pdr`` on its reduced miter reached frame 22 in 485 s without
+  an answer, and ``bmc3`` found no difference within 20 cycles of reset
+  in 300 s. Earlier, ``pdr`` on the reduced miter of the free wrapper ran
+  for about 8 minutes, and 3 minutes after ``&scorr``, and decided
+  nothing.
+- Row 64 blocks descriptor fetches at a ring size of 1 instead of 0. The
+  two terms differ only at a ring size of 0 or 1 while the fetch index
+  differs from ``RING_HEAD``. A ``RING_SIZE`` write sets both to 0 and is
+  taken only while nothing is in flight, and the fetch index then moves
+  only by a fetch or by a restart from ``RING_TAIL``, which moves only
+  when a status write completes. The proof with free inputs was reported
+  to find the designs different in frame 19, and that difference needs a
+  status write done event without a status write, which the queue asserts
+  never to happen (``a_swr_done_expected``). Here the same proof ended
+  undecided after 513 s, and ``bmc3`` on its miter reached frame 8 before
+  it was stopped, so no trace was read. The proof now keeps the queue's
+  input rules and narrows the data (see the table of proofs), which
+  leaves 3,280 registers in the miter. ``dprove`` did not decide it in
+  412 s, and ``bmc3`` found no difference within 19 cycles of reset in
+  300 s. With APB write data of 16 bits the reduced miter had 2,882
+  registers, and ``pdr`` on it reached frame 29 in 207 s without an
+  answer.
 - Row 83 is waived by reading the RTL alone. No proof of the sequencer
   with the address generator was attempted.
 - The equivalence proofs of the deliberate test bugs start both designs

@@ -61,6 +61,50 @@ module bnt_proof_queue
   always_ff @(posedge i_clk) started_r <= 1'b1;
   assign rst_n = i_rst_n && started_r;
 
+  // The inputs from the read DMA, the sequencer and the write DMA keep the rules that those
+  // units assert: descriptor beats follow an accepted fetch, a result names a job that was
+  // handed over and has no result yet, and a status write done follows an accepted status
+  // write. Free inputs would complete jobs that were never fetched and move RING_TAIL.
+  logic fetch_open_r;
+  logic status_open_r;
+  logic [JOB_SLOTS-1:0] running_r;
+  logic desc_valid;
+  logic result_valid;
+  logic swr_done_valid;
+
+  // Descriptors carry their control field alone, with addresses, root and generator at zero,
+  // and APB write data its three lowest bits, so the ring base stays 0 and RING_SIZE and
+  // RING_HEAD stay below 8. This keeps the descriptor, address and upper index bits out of
+  // the proof, which did not end with them.
+  localparam int unsigned DESC_CTRL_W = 10;
+  localparam int unsigned PWDATA_W = 3;
+
+  logic [AXI_DATA_W-1:0] desc_data;
+  logic [APB_DATA_W-1:0] pwdata;
+
+  assign desc_data = AXI_DATA_W'(i_desc_data[DESC_CTRL_W-1:0]);
+  assign pwdata = APB_DATA_W'(i_pwdata[PWDATA_W-1:0]);
+  assign desc_valid = i_desc_valid && fetch_open_r;
+  assign result_valid = i_result_valid && running_r[i_result_slot];
+  assign swr_done_valid = i_swr_done_valid && status_open_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      fetch_open_r <= 1'b0;
+      status_open_r <= 1'b0;
+      running_r <= '0;
+    end else begin
+      if (o_dfetch_valid && i_dfetch_ready) fetch_open_r <= 1'b1;
+      else if (desc_valid && i_desc_last) fetch_open_r <= 1'b0;
+      if (o_swr_valid && i_swr_ready) status_open_r <= 1'b1;
+      else if (swr_done_valid) status_open_r <= 1'b0;
+      for (int unsigned slot = 0; slot < JOB_SLOTS; slot++) begin
+        if (o_job_valid && i_job_ready && o_job.slot == JOB_ID_W'(slot)) running_r[slot] <= 1'b1;
+        else if (result_valid && i_result_slot == JOB_ID_W'(slot)) running_r[slot] <= 1'b0;
+      end
+    end
+  end
+
   // queue and registers as bnt_top connects them
   logic enable;
   logic csr_abort;
@@ -93,7 +137,7 @@ module bnt_proof_queue
       .i_penable(i_penable),
       .i_pwrite(i_pwrite),
       .i_paddr(i_paddr),
-      .i_pwdata(i_pwdata),
+      .i_pwdata(pwdata),
       .o_prdata(o_prdata),
       .o_pready(o_pready),
       .o_pslverr(o_pslverr),
@@ -154,22 +198,22 @@ module bnt_proof_queue
       .o_dfetch_valid(o_dfetch_valid),
       .o_dfetch_addr(o_dfetch_addr),
       .i_dfetch_ready(i_dfetch_ready),
-      .i_desc_valid(i_desc_valid),
-      .i_desc_data(i_desc_data),
+      .i_desc_valid(desc_valid),
+      .i_desc_data(desc_data),
       .i_desc_last(i_desc_last),
       .i_desc_resp(i_desc_resp),
       .o_job_valid(o_job_valid),
       .o_job(o_job),
       .i_job_ready(i_job_ready),
       .o_abort(o_abort),
-      .i_result_valid(i_result_valid),
+      .i_result_valid(result_valid),
       .i_result_slot(i_result_slot),
       .i_result(i_result),
       .o_swr_valid(o_swr_valid),
       .o_swr_addr(o_swr_addr),
       .o_swr_data(o_swr_data),
       .i_swr_ready(i_swr_ready),
-      .i_swr_done_valid(i_swr_done_valid),
+      .i_swr_done_valid(swr_done_valid),
       .i_swr_done_resp(i_swr_done_resp)
   );
 

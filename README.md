@@ -205,7 +205,7 @@ modules and the twiddle index mask of one-lane builds.
 | gate-level cases, synthesized reduced top level, from X | 4 passed, 0 failed | all pass | `make gls-synth` |
 | line and branch coverage of `rtl/` | 99.4% lines (2,574 of 2,590), 98.7% branches (1,102 of 1,116) | at least 90% | `make coverage` |
 | top-level cases | 147 passed, 0 failed in `make test`; 7 passed, 0 failed in `make test-release` | all pass | `make test`, `make test-release` |
-| deliberate test bugs (84 rows of `mutants/table.csv`, 1 of `mutants/directed.csv`) | 79 killed (the directed row among them), 2 proved equivalent, 2 survived and waived, 2 unresolved and listed in `mutants/unresolved.csv` (row 62 not decided, row 64 not equivalent in its proof) | every row killed or proved equivalent, at most two waived | `make mutants` |
+| deliberate test bugs (84 rows of `mutants/table.csv`, 1 of `mutants/directed.csv`) | 79 killed (the directed row among them), 2 proved equivalent, 2 survived and waived, 2 unresolved and listed in `mutants/unresolved.csv` (rows 62 and 64, whose proofs are not decided) | every row killed or proved equivalent, at most two waived | `make mutants` |
 | proofs | 14 passed: 9 unbounded (the FIFO at depths 3, 4 and 16, six parts of the multiplier), 5 bounded at depths 8 to 36 | every proof passes | `make formal` |
 | sequencer proof in slot order (`seq.owners`) | passed, bounded at depth 20, 814 s | passes | `make formal-long` |
 | time of `.ci/run` in a clean clone with an empty `HOME`, 8 cores | 18 min 26 s, with one long run in the simulator beside it | about half an hour | `.ci/run` |
@@ -283,11 +283,14 @@ long runs with their wall times in the test plan as well.
   shorten the bit-reversal pass by about 9% at 150-cycle write responses.
 - Rows 62 and 64 of `mutants/table.csv` are neither killed, proved
   equivalent nor waived. They are listed with their reasons in
-  `mutants/unresolved.csv`. The proof of row 62 is not decided, and that of
-  row 64 reports a difference in a wrapper whose sequencer results are
-  free. Rows 29 and 83 are waived by reading the RTL, rows 49 and 95 are
-  proved equivalent on the synthesized view at narrow parameters only, and
-  rows 3 and 33 are caught by the width check of `lint-narrow` alone.
+  `mutants/unresolved.csv`. Neither fault can be seen at the ports under
+  the rules that the units assert on their inputs, so no case kills them,
+  and their proofs, now with wrappers that keep those rules, are not
+  decided. A bounded search found no difference within 20 cycles of reset
+  for row 62 and 19 cycles for row 64. Rows 29 and 83 are waived by reading
+  the RTL, rows 49 and 95 are proved equivalent on the synthesized view at
+  narrow parameters only, and rows 3 and 33 are caught by the width check
+  of `lint-narrow` alone.
 - CI aims at half an hour, because it runs coverage, the proofs and the
   deliberate test bugs beside lint, the tests and the design rule check.
   `.ci/run` took 18 to 23 minutes in a clean clone on 8 cores, which is
