@@ -918,6 +918,15 @@ The descriptor and status of every job are checked as well.
      - 4 lanes, ``LOG_ONCHIP`` 12, ``FIELD_W`` 64
      - a 2^24-point inverse coset job in layout 0, then the forward coset
        job in place with the round trip
+   * - ``test-long-2p24-coset-l0-w64-inverse``
+     - 4 lanes, ``LOG_ONCHIP`` 12, ``FIELD_W`` 64
+     - the inverse coset job of ``test-long-2p24-coset-l0-w64`` alone,
+       with every output compared
+   * - ``test-long-2p24-coset-l0-w64-forward``
+     - 4 lanes, ``LOG_ONCHIP`` 12, ``FIELD_W`` 64
+     - the forward coset job of ``test-long-2p24-coset-l0-w64`` in place,
+       on a destination loaded with the computed inverse, with the round
+       trip
    * - ``test-long-2p16-coset-l0-w64``
      - 4 lanes, ``LOG_ONCHIP`` 8, ``FIELD_W`` 64
      - the jobs of ``test-long-2p24-coset-l0-w64`` at 2^16 points, also
@@ -954,6 +963,21 @@ their script generation took 4 min 30 s of processor time (``make
 test-top`` with ``TOP_CASES`` set to them). Each has two jobs of 2^18
 points, one fewer than ``fs_o10_w32_l4_3p``, which is also in ``make
 check``.
+
+The two jobs of ``test-long-2p24-coset-l0-w64`` take hours each, so they
+can also run at once as two targets. Both use the inverse coset transform
+of the seeded source computed by ``dv/model/ntt_inverse.c``, which works
+in 64-bit words with 128-bit products and transforms by decimation in
+frequency, unlike the model, and therefore takes fields up to 64 bits.
+``make test-model`` compares it with the model at 2 to 256 points at 16,
+32 and 64 bits, with and without a coset. The generator of the long cases
+runs it and writes its output beside the script. The inverse half
+compares the whole destination with that output (the testbench command
+``checkfile``), and the forward half loads it as its source
+(``loadfile``), checks six elements of it against direct evaluation, runs
+the forward coset job in place and compares the result with the seeded
+source. Each half has its own output folder and runs on ``LONG_THREADS``
+threads (2 unless given).
 
 The targets run in the simulator. With ``LONG_SIM=verilator`` they run on
 a Verilator build of the same testbench with assertions on, with

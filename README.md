@@ -125,13 +125,17 @@ The long runs fill their sources from a seed in the testbench, so no script
 holds the vectors. Sampled outputs are compared with direct evaluation of
 the transform, and round trips with the seeded source. They run in the
 simulator, or with `LONG_SIM=verilator` on a threaded Verilator build of
-the same testbench.
+the same testbench. The two halves of `test-long-2p24-coset-l0-w64` each
+have their own output folder and can run at once, on `LONG_THREADS`
+threads each (2 unless given).
 
 | Target | What it runs |
 |---|---|
 | `test-long-2p24` | at 256 bits, an N=2 job, a 2^24-point forward job and the inverse job in place with the round trip |
 | `test-long-2p24-w64` | the same N=2 and 2^24-point forward jobs at 64 bits |
 | `test-long-2p24-coset-l0-w64` | at 64 bits, a 2^24-point inverse coset job in natural layout and the forward coset job in place with the round trip |
+| `test-long-2p24-coset-l0-w64-inverse` | the inverse job of `test-long-2p24-coset-l0-w64` alone, with every output compared to the inverse coset transform of the seeded source computed by `dv/model/ntt_inverse.c` |
+| `test-long-2p24-coset-l0-w64-forward` | the forward coset job of that run in place, on a destination loaded with the same computed inverse, with the round trip |
 | `test-long-2p16-coset-l0-w64` | the same jobs at 2^16 points with `LOG_ONCHIP` 8 |
 | `test-long-3pass` | three-pass jobs at `LOG_ONCHIP` 11 (forward, natural layout, coset, each with the round trip) and 12 (natural layout, coset) at 32 bits |
 | `test-long-2p20-w256` | the 2^20-point forward job of the lane utilization target at 256 bits, with the performance counters |
