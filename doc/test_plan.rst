@@ -1258,9 +1258,9 @@ The checks below are missing or partial. Each is given with its reason.
   (``bitrev_halt``) now keeps the unit's input rules and holds the slot,
   the addresses and the done events' index and address fields at zero,
   which leaves 386 registers in the miter. ``dprove`` did not decide it
-  in 117 s, ``pdr`` on its reduced miter reached frame 22 in 485 s without
-  an answer, and ``bmc3`` found no difference within 20 cycles of reset
-  in 300 s. Earlier, ``pdr`` on the reduced miter of the free wrapper ran
+  in 117 s, nor in 154 s at a ``MAX_LOG_N`` of 5 instead of 6, ``pdr`` on
+  its reduced miter reached frame 22 in 485 s without an answer, and
+  ``bmc3`` found no difference within 20 cycles of reset in 300 s. Earlier, ``pdr`` on the reduced miter of the free wrapper ran
   for about 8 minutes, and 3 minutes after ``&scorr``, and decided
   nothing.
 - Row 64 blocks descriptor fetches at a ring size of 1 instead of 0. The
