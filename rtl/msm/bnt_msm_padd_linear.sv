@@ -102,9 +102,9 @@ module bnt_msm_padd_linear
 
   localparam multiples_t NEGATIVE_MULTIPLES = negative_multiples();
 
-  // The estimate keeps the term bits from SHIFT up, which leaves it short of the value by
-  // less than SPREAD + 1 units of 2^SHIFT. The largest SHIFT with (SPREAD + 2) * 2^SHIFT <= q
-  // then puts the value at most one q above the estimated quotient.
+  // the estimate keeps the term bits from SHIFT up, which leaves it short of the value by less
+  // than SPREAD + 1 units of 2^SHIFT. the largest SHIFT with (SPREAD + 2) * 2^SHIFT <= q then
+  // leaves v - j*q below 2q for the quotient j that the estimate proves.
   function automatic int unsigned estimate_shift();
     int unsigned shift;
     shift = 0;
