@@ -348,6 +348,12 @@ by an addition in the first cycle out of reset.
    * - ``make test-msm-padd-384``
      - 384 bits, BLS12-381
      - 300 pairs, 75 of them against py_ecc, every sum correct
+   * - ``make test-msm-padd-64b16``
+     - 64 bits, q = 0x3fffffffffffffc7, b = 16 (y below 144 q)
+     - 1,000 pairs, every sum correct
+   * - ``make test-msm-padd-61b15``
+     - 64 bits, q = 2^61 - 1, b = 15 (b3 = 45, four rows a term)
+     - 1,000 pairs, every sum correct
    * - ``make synth-msm-padd``
      - ``bnt_msm_padd_steps`` at 384 bits, 320 MHz, ASAP7 slow corner
      - worst setup slack 28 ps, 227,072 cells (47,576 registers), area

@@ -1,20 +1,30 @@
-# point adder: unit benches at 64 bits on the test curve and at 384 bits on BLS12-381, lint of
+# point adder: unit benches at 64 bits on the test curves and at 384 bits on BLS12-381, lint of
 # the adder alone, and synthesis of its logic outside the multipliers
 
-PADD_WIDTHS := 64 384
+# builds: the two shipped widths, and the test curves with the largest b3 tables
+PADD_BUILDS := 64 384 64b16 61b15
+PADD_WIDTH_64 := 64
 PADD_MODULUS_64 := 0x3fffffffffffffc7
-PADD_MODULUS_384 := 0x1a0111ea397fe69a4b1ba7b6434bacd764774b84f38512bf6730d2a0f6b0f6241eabfffeb153ffffb9feffffffffaaab
 PADD_CURVE_B_64 := 2
+PADD_COUNT_64 := 2000
+PADD_WIDTH_384 := 384
+PADD_MODULUS_384 := 0x1a0111ea397fe69a4b1ba7b6434bacd764774b84f38512bf6730d2a0f6b0f6241eabfffeb153ffffb9feffffffffaaab
 PADD_CURVE_B_384 := 4
 # the 384-bit run stays short because it runs in CI
-PADD_COUNT_64 := 2000
 PADD_COUNT_384 := 300
-PADD_PY_ECC_SHARE_64 := 0
 PADD_PY_ECC_SHARE_384 := 0.25
-PADD_PARAMS = -GFIELD_W=$(1) "-GMODULUS=384'h$(subst 0x,,$(PADD_MODULUS_$(1)))" \
+PADD_WIDTH_64b16 := 64
+PADD_MODULUS_64b16 := $(PADD_MODULUS_64)
+PADD_CURVE_B_64b16 := 16
+PADD_COUNT_64b16 := 1000
+PADD_WIDTH_61b15 := 64
+PADD_MODULUS_61b15 := 0x1fffffffffffffff
+PADD_CURVE_B_61b15 := 15
+PADD_COUNT_61b15 := 1000
+PADD_PARAMS = -GFIELD_W=$(PADD_WIDTH_$(1)) "-GMODULUS=384'h$(subst 0x,,$(PADD_MODULUS_$(1)))" \
   -GCURVE_B=$(PADD_CURVE_B_$(1))
 PADD_RTL := rtl/bnt_pkg.sv -F rtl/mont_mul.f rtl/msm/bnt_msm_pkg.sv -F rtl/msm/arith.f
-PADD_TESTS := $(addprefix test-msm-padd-,$(PADD_WIDTHS))
+PADD_TESTS := $(addprefix test-msm-padd-,$(PADD_BUILDS))
 
 .PHONY: test-msm-padd $(PADD_TESTS) test-msm-padd-verilator lint-msm-padd synth-msm-padd
 
@@ -22,8 +32,8 @@ test-msm-padd: $(PADD_TESTS)
 
 $(PADD_TESTS): test-msm-padd-%:
 	mkdir -p $(BUILD)/msm/padd/$*
-	$(PYTHON) dv/msm/padd/padd_vectors.py --width $* --modulus $(PADD_MODULUS_$*) \
-	  --curve-b $(PADD_CURVE_B_$*) --count $(PADD_COUNT_$*) --py-ecc-share $(PADD_PY_ECC_SHARE_$*) \
+	$(PYTHON) dv/msm/padd/padd_vectors.py --width $(PADD_WIDTH_$*) --modulus $(PADD_MODULUS_$*) \
+	  --curve-b $(PADD_CURVE_B_$*) --count $(PADD_COUNT_$*) --py-ecc-share $(or $(PADD_PY_ECC_SHARE_$*),0) \
 	  --seed $(SEED) --out $(BUILD)/msm/padd/$*
 	$(call SIM_RUN,bnt_msm_padd_tb,bnt_msm_padd,$(SEED)) $(PADD_RTL) dv/msm/padd/bnt_msm_padd_tb.sv \
 	  $(call PADD_PARAMS,$*) +VECTORS=$(BUILD)/msm/padd/$* \
@@ -35,7 +45,7 @@ $(PADD_TESTS): test-msm-padd-%:
 # of twelve multipliers takes tens of minutes to compile.
 test-msm-padd-verilator:
 	mkdir -p $(BUILD)/msm/padd/verilator
-	$(PYTHON) dv/msm/padd/padd_vectors.py --width 64 --modulus $(PADD_MODULUS_64) \
+	$(PYTHON) dv/msm/padd/padd_vectors.py --width $(PADD_WIDTH_64) --modulus $(PADD_MODULUS_64) \
 	  --curve-b $(PADD_CURVE_B_64) --count $(PADD_COUNT_64) --seed $(SEED) \
 	  --out $(BUILD)/msm/padd/verilator
 	$(VERILATOR) --binary --timing --assert -Wno-fatal -O1 --x-assign unique --x-initial unique \
