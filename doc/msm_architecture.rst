@@ -315,8 +315,9 @@ the operand registers, so all six products of a level start together.
 ``PADD_LATENCY`` is 89. The stages of ``bnt_msm_padd_steps`` do not depend
 on ``FIELD_W`` and the multipliers pad to ``MSM_MUL_LATENCY``, so the
 latency is the same at every width. A ``PADD_LATENCY`` above the adder's
-own 89 cycles is filled by a delay on the sum. The valid pipeline is the
-only reset state, and the data registers have no reset.
+own 89 cycles is filled by a delay on the sum. In ``bnt_msm_padd_steps``
+the valid pipeline is the only reset state, and the data and tag
+registers have no reset.
 
 Assertions check that every addition leaves exactly ``PADD_LATENCY``
 cycles after it entered and that no other sum leaves, that the
