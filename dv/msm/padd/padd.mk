@@ -26,7 +26,7 @@ PADD_PARAMS = -GFIELD_W=$(PADD_WIDTH_$(1)) "-GMODULUS=384'h$(subst 0x,,$(PADD_MO
 PADD_RTL := rtl/bnt_pkg.sv -F rtl/mont_mul.f rtl/msm/bnt_msm_pkg.sv -F rtl/msm/arith.f
 PADD_TESTS := $(addprefix test-msm-padd-,$(PADD_BUILDS))
 
-.PHONY: test-msm-padd $(PADD_TESTS) test-msm-padd-verilator lint-msm-padd synth-msm-padd
+.PHONY: test-msm-padd $(PADD_TESTS) test-msm-padd-verilator lint-msm-padd elab-msm-padd synth-msm-padd
 
 test-msm-padd: $(PADD_TESTS)
 
@@ -86,3 +86,11 @@ synth-msm-padd:
 	printf '%s\n' '$(CURDIR)/rtl/bnt_pkg.sv' '-F $(CURDIR)/rtl/mont_mul.f' \
 	  '$(CURDIR)/rtl/msm/bnt_msm_pkg.sv' '-F $(CURDIR)/rtl/msm/arith.f' > $(SYNTH_FILES)
 	$(SYNTH) 2>&1 | tee $(SYNTH_OUT)/synth.log; exit $${PIPESTATUS[0]}
+
+# design rule check of the whole adder at both widths
+elab-msm-padd: ELAB_MACROS := dv/lint/macro_ports.sv
+elab-msm-padd:
+	$(call ELAB_LINT_TOP,bnt_msm_padd) $(PADD_RTL)
+	$(call ELAB_LINT_TOP,bnt_msm_padd) $(PADD_RTL) $(call PADD_PARAMS,64)
+
+MSM_ELAB += elab-msm-padd
