@@ -315,8 +315,9 @@ the operand registers, so all six products of a level start together.
 ``PADD_LATENCY`` is 89. The stages of ``bnt_msm_padd_steps`` do not depend
 on ``FIELD_W`` and the multipliers pad to ``MSM_MUL_LATENCY``, so the
 latency is the same at every width. A ``PADD_LATENCY`` above the adder's
-own 89 cycles is filled by a delay on the sum. The valid pipeline is the
-only reset state, and the data registers have no reset.
+own 89 cycles is filled by a delay on the sum. In ``bnt_msm_padd_steps``
+the valid pipeline is the only reset state, and the data and tag
+registers have no reset.
 
 Assertions check that every addition leaves exactly ``PADD_LATENCY``
 cycles after it entered and that no other sum leaves, that the
@@ -348,6 +349,12 @@ by an addition in the first cycle out of reset.
    * - ``make test-msm-padd-384``
      - 384 bits, BLS12-381
      - 300 pairs, 75 of them against py_ecc, every sum correct
+   * - ``make test-msm-padd-64b16``
+     - 64 bits, q = 0x3fffffffffffffc7, b = 16 (y below 144 q)
+     - 1,000 pairs, every sum correct
+   * - ``make test-msm-padd-61b15``
+     - 64 bits, q = 2^61 - 1, b = 15 (b3 = 45, four rows a term)
+     - 1,000 pairs, every sum correct
    * - ``make synth-msm-padd``
      - ``bnt_msm_padd_steps`` at 384 bits, 320 MHz, ASAP7 slow corner
      - worst setup slack 28 ps, 227,072 cells (47,576 registers), area
