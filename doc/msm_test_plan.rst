@@ -180,10 +180,9 @@ result check take the reading given here.
 Top-level testbench
 -------------------
 
-The MSM engine is verified at its ports against the MSM engine interface
-specification. The top-level testbench (``tb_msm_top``) connects
-``bnt_msm_top`` to the APB master and the AXI4 slave memory of the NTT
-engine's testbench. Each case is a JSON file in ``dv/msm/tests/cases``.
+The top-level testbench (``tb_msm_top``) connects ``bnt_msm_top`` to the
+APB master and the AXI4 slave memory of the NTT engine's testbench. Each
+case is a JSON file in ``dv/msm/tests/cases``.
 The case generator (``dv/msm/tb/msm_case.py``) turns a case into a script
 of memory loads, register accesses, waits and checks, with the memory
 images and expected results in hex files beside it, and takes every
@@ -471,6 +470,15 @@ before the script is written.
    * - ``noncanon_last_chunk``
      - an offending point and an offending odd scalar in the last partial
        chunk
+   * - ``noncanon_first_*``
+     - the kinds that the cases above place in a later job, each as the
+       only job after reset: a scalar of all ones, y of all ones, a bit
+       just above the infinity flag, a bit above y, infinity with y
+       nonzero, an odd scalar in the last partial chunk, and a scalar
+       below a point
+   * - ``noncanon_then_clean``
+     - a clean job right after a NON_CANONICAL job ends DONE with
+       ``ERR_INDEX`` 0
    * - ``read_error_points_slverr``, ``read_error_scalars_decerr``
      - SLVERR on points of a middle chunk, DECERR on scalars of the last
        chunk, each followed by a job of another size
@@ -482,8 +490,9 @@ before the script is written.
    * - ``abort_during``
      - abort in the second pass during accumulation
    * - ``abort_after_accumulation``
-     - abort after the last pass's reads, during reduction and
-       combination, at the default windows
+     - abort 3,000 cycles after the last pass's last point read, during
+       reduction and combination at the default windows, with
+       ``PERF_ACC_ADDS`` showing that every accumulation had been issued
    * - ``abort_result_write``
      - abort with the result write's response held back, ending ABORTED
        or DONE
@@ -580,8 +589,8 @@ Where the specification leaves a choice, the cases take the reading below.
   status. ``abort_result_write`` accepts either, and compares the result
   only for DONE.
 - ``PERF_ACC_ADDS`` is compared exactly only while every job since the
-  last clear ended with DONE. An aborted or failed job adds an unknown
-  part of its count.
+  last clear ended with DONE, or was aborted after its last accumulation.
+  Another aborted or failed job adds an unknown part of its count.
 - The ports must be low in every cycle that ``i_rst_n`` is low, the first
   one included, as in the NTT engine's testbench.
 - A write to ``RING_HEAD`` or ``RING_SIZE`` with reserved bits set writes
@@ -592,6 +601,9 @@ Where the specification leaves a choice, the cases take the reading below.
 - Whether a job whose status write failed sets ``IRQ_STATUS.JOB_DONE`` or
   ``JOB_ERROR`` is left open, so those bits are masked right after such a
   queue error.
+- The Method section's digits run from -(2^(c-1) - 1) to 2^(c-1), so a
+  digit of -2^(c-1) cannot occur. ``digits_half_window`` takes the window
+  value 2^(c-1) + 1 for the most negative digit.
 - A register write that is ignored (ring registers while enabled or busy,
   ``RING_HEAD`` not below ``RING_SIZE``) completes without ``PSLVERR``,
   because only unmapped offsets are given one.
