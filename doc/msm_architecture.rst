@@ -355,6 +355,9 @@ by an addition in the first cycle out of reset.
    * - ``make test-msm-padd-61b15``
      - 64 bits, q = 2^61 - 1, b = 15 (b3 = 45, four rows a term)
      - 1,000 pairs, every sum correct
+   * - ``make test-msm-padd-verilator``
+     - the 64-bit bench in Verilator, from unknown initial values
+     - 2,000 pairs, every sum correct, about 27 minutes of build
    * - ``make synth-msm-padd``
      - ``bnt_msm_padd_steps`` at 384 bits, 320 MHz, ASAP7 slow corner
      - worst setup slack 28 ps, 227,072 cells (47,576 registers), area
