@@ -141,7 +141,7 @@ item is held.
 The recoder takes the loader's items and ``i_pass``, and gives one
 accumulation item a cycle for each nonzero digit of the pass's windows of
 a point not at infinity: ``o_x``, ``o_y``, ``o_window`` (window in pass),
-``o_bucket`` (|d| - 1) and ``o_negative``. ``o_idle`` is high when it
+``o_bucket`` (the magnitude of the digit less one) and ``o_negative``. ``o_idle`` is high when it
 holds nothing.
 
 Scheduler
@@ -214,6 +214,159 @@ response or an abort it stops the loader and the reducer, waits until the
 DMA, loader, recoder, scheduler and reducer are idle and the adder has
 drained, and reports the outcome.
 
+Point adder design
+------------------
+
+The adder (``bnt_msm_padd``) holds twelve ``bnt_mont_mul`` instances in two
+levels of six and one ``bnt_msm_padd_steps``, which contains the rest: the
+operand registers, the pre-adds, the middle step, the post step and the
+valid and tag pipelines. It computes the complete addition for a = 0 of
+Renes, Costello and Batina (Complete addition formulas for prime order
+elliptic curves, Algorithm 7) with b3 = 3 ``CURVE_B``, so it returns the
+same projective representative as that algorithm. Every value that passes
+between steps is canonical.
+
+Linear steps
+~~~~~~~~~~~~
+
+Every addition, subtraction and b3 product is one ``bnt_msm_padd_linear``,
+which computes v mod q for v = c_a a + c_b b + c_c c + k q with canonical
+a, b and c, small signed coefficients and an offset k that keeps v
+positive. With P the sum of the positive coefficients, v lies below
+B q, where B = k + P. The terms and the constant are compressed into two
+carry-save rows modulo 2^``FIELD_W``, a negative term entering as its
+inverted rows with one added to the constant for each.
+
+When B is above 2 the quotient is estimated from the terms' bits above a
+shift s, the largest for which (sum of |c| + 2) x 2^s is at most q. A
+table of ceil(j q / 2^s) gives the largest quotient j that the estimate
+proves, and a second table of -j q mod 2^``FIELD_W`` adds -j q and
+-(j + 1) q to the rows. The first candidate is then in [0, 2q), and the
+second, one q lower, is taken when its sign bit is clear. When B is 2 the
+quotient is 0 and the estimate stage is left out. Both candidates are
+added in six chunks (64 bits at 384) with a carry in of 0 and of 1, and
+the next stage resolves the chunk carries and picks the candidate, so no
+stage holds a carry chain longer than one chunk.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Value
+     - B at b = 4
+     - Cycles
+   * - pre-add
+     - X1 + Y1, X2 + Y2, Y1 + Z1, Y2 + Z2, X1 + Z1, X2 + Z2
+     - 2
+     - 2
+   * - middle
+     - t3 - t0 - t1 + 2q, t4 - t1 - t2 + 2q, 3 t0
+     - 3
+     - 4
+   * - middle
+     - t1 + b3 t2, t1 - b3 t2 + b3 q
+     - 13
+     - 4
+   * - middle
+     - b3 (t5 - t0 - t2 + 2q)
+     - 36
+     - 4
+   * - post
+     - t3t1 - t4y + q, t1z + yx, zt4 + xt3
+     - 2
+     - 2
+
+Pipeline
+~~~~~~~~
+
+Cycle 0 is the cycle in which ``i_valid`` is high. The first three
+products (X1X2, Y1Y2, Z1Z2) take their operands from a two-cycle delay of
+the operand registers, so all six products of a level start together.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycles
+     - Stage
+   * - 1
+     - operand registers
+   * - 2
+     - pre-adds: carry-save rows and chunk sums
+   * - 3
+     - pre-adds: chunk carries and choice, first-level operands registered
+   * - 4 to 43
+     - first-level products t0 to t5 (``MSM_MUL_LATENCY``)
+   * - 44
+     - middle step: carry-save rows and quotient estimates
+   * - 45
+     - middle step: quotients from the threshold tables, candidate rows
+   * - 46
+     - middle step: chunk sums
+   * - 47
+     - middle step: chunk carries and choice, second-level operands
+       registered
+   * - 48 to 87
+     - second-level products
+   * - 88
+     - post step: carry-save rows and chunk sums
+   * - 89
+     - post step: chunk carries and choice, ``o_sum`` registered
+
+``PADD_LATENCY`` is 89. The stages of ``bnt_msm_padd_steps`` do not depend
+on ``FIELD_W`` and the multipliers pad to ``MSM_MUL_LATENCY``, so the
+latency is the same at every width. A ``PADD_LATENCY`` above the adder's
+own 89 cycles is filled by a delay on the sum. In ``bnt_msm_padd_steps``
+the valid pipeline is the only reset state, and the data and tag
+registers have no reset.
+
+Assertions check that every addition leaves exactly ``PADD_LATENCY``
+cycles after it entered and that no other sum leaves, that the
+coordinates of every sum and of every operand into either level are
+canonical, and that the input coordinates are canonical.
+
+Results
+~~~~~~~
+
+The unit benches compare every sum projectively (all 2 x 2 minors of the
+two triples vanish and neither is zero) with the reference model, and at
+384 bits a quarter of the pairs with py_ecc's BLS12-381 G1 arithmetic.
+The pairs are random points, P + P with the same and with a scaled
+representative, P + (-P), P + O, O + P and O + O (O also scaled), points
+with Z other than one from earlier sums and from scaling, issued in runs
+every cycle, with short gaps and with gaps that drain the adder. Each
+bench ends with a reset while sums leave and more are in flight, followed
+by an addition in the first cycle out of reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Build
+     - Result
+   * - ``make test-msm-padd-64``
+     - 64 bits, test curve (q = 0x3fffffffffffffc7, b = 2)
+     - 2,000 pairs, every sum correct
+   * - ``make test-msm-padd-384``
+     - 384 bits, BLS12-381
+     - 300 pairs, 75 of them against py_ecc, every sum correct
+   * - ``make test-msm-padd-64b16``
+     - 64 bits, q = 0x3fffffffffffffc7, b = 16 (y below 144 q)
+     - 1,000 pairs, every sum correct
+   * - ``make test-msm-padd-61b15``
+     - 64 bits, q = 2^61 - 1, b = 15 (b3 = 45, four rows a term)
+     - 1,000 pairs, every sum correct
+   * - ``make test-msm-padd-verilator``
+     - the 64-bit bench in Verilator, from unknown initial values
+     - 2,000 pairs, every sum correct, about 27 minutes of build
+   * - ``make synth-msm-padd``
+     - ``bnt_msm_padd_steps`` at 384 bits, 320 MHz, ASAP7 slow corner
+     - worst setup slack 28 ps, 227,072 cells (47,576 registers), area
+       32,091 um^2
+
+Synthesis takes the adder without its twelve multipliers, which come to
+millions of cells at 384 bits. The multiplier is synthesized alone by its
+own target.
+
 Bucket RAM and scheduler design
 -------------------------------
 
@@ -259,7 +412,11 @@ issues into it until the write of its sum. Each cycle:
    issue, which frees a queue entry, or when the queue is not full.
 #. With the queue full and both the head and the stream item blocked, the
    stream stalls.
-#. With no stream item and a blocked head, the head is moved to the tail.
+#. A blocked head is moved to the tail in every cycle in which no stream
+   item is pushed, so the entries behind it are tried in turn. Because the
+   top window of a 255-bit scalar at c = 10 has only 29 buckets, a queue
+   that waited on its head filled with that window's entries and held the
+   last pass to about a quarter of an addition a cycle.
 
 A stream item whose bucket is free waits while the retry head issues,
 because only one accumulation can enter the adder in a cycle. Note that
@@ -533,8 +690,8 @@ The second combines the limbs and writes one set of flags per item, held
 in flops: the infinity flag, x bad, y bad, y nonzero, scalar bad and an
 error bit per beat. The point offends when x or y is bad or when the
 infinity flag is set with a nonzero y (a nonzero x with the flag set makes
-x bad). The upper scalar of the last beat of an odd N is checked but
-never read, because its item does not exist. An arrival bit per beat is
+x bad). The upper half of the last scalar beat of an odd N gets a flag
+like any other, but no item consults it. An arrival bit per beat is
 set with the flags, so an item is released only after its checks are
 done.
 
@@ -556,8 +713,9 @@ An issue is allowed while fewer than three items sit in the read stage and
 the queue together, which sustains one item a cycle. When a slot's last
 item issues, the slot's arrival bits clear and the slot is free for chunk
 c + 8. ``i_abort`` stops requests and releases at once. Beats that still
-arrive are counted and dropped without a RAM write, and the queue is
-emptied with ``o_valid`` low. ``o_idle`` is high when no requested beat is
+arrive are counted and dropped without a RAM write. Items already in the
+queue are still offered until taken, so an offered item is never
+withdrawn. ``o_idle`` is high when no requested beat is
 outstanding, no request is offered and no item is in the read stage, the
 queue or the slots of an unfinished pass.
 
@@ -582,7 +740,7 @@ Rates
 With a memory of 150 cycles of read latency and a ready low on 20% of
 cycles, a point costs 2.5 beats, so no loader can release more than 0.32
 points per cycle from memory. The loader releases one item a cycle from
-full slots.
+full slots, so at K = 1 the bus and not the loader sets the rate.
 
 .. list-table::
    :header-rows: 1
@@ -590,11 +748,11 @@ full slots.
    * - Figure
      - Measured
      - Make target
-   * - release from memory, IDs served in random order
-     - 0.263 points per cycle
+   * - release from memory, oldest due burst served first
+     - 0.304 points per cycle
      - ``test-msm-stream-64``
-   * - release from memory, oldest due burst first
-     - 0.306 points per cycle
+   * - release from memory, due bursts served in random order
+     - 0.266 points per cycle
      - ``test-msm-stream-64``
    * - release from eight full slots
      - 128 points in 129 cycles
@@ -603,10 +761,12 @@ full slots.
      - 1,117 items in 1,130 cycles
      - ``test-msm-recoder-10-4-r``
 
-With IDs served in random order every burst shares the bus with all
-others, so the eight slots turn over slower than the latency alone would
-allow. Both rates are above the 0.25 points per cycle that four windows a
-pass need.
+The bench requires at least 0.25 points per cycle, the rate of four
+windows a pass, from the memory that serves the oldest due burst first.
+When the due bursts are served in random order, every burst shares the
+bus with all the others and the eight slots turn over slower. That rate
+lies near 0.25 and is reported without a limit, because it depends on the
+memory's schedule more than on the loader.
 
 Assertions
 ~~~~~~~~~~
@@ -622,3 +782,33 @@ index order and never past a reported offender, that the output and the
 chunk request stay stable until accepted, and that a pass starts only
 while idle. The recoder checks output stability, that every window lies
 inside the job, and that ``i_pass`` is steady while items flow.
+
+Unit testbenches
+~~~~~~~~~~~~~~~~
+
+The DMA and the loader are tested together against a memory model of
+their own, which checks the burst rules, the 4 KiB boundary, one burst per
+read ID and at most 32 reads outstanding. Every released item is compared
+with the memory image, and the expected offender of a non-canonical job is
+found from the image by the testbench. The recoder's expected items come
+from the reference model's recoding.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Contents
+   * - ``make test-msm-stream``
+     - N of 1, 15, 16, 17, 33, 129 and 300 with points and scalars that
+       cross 4 KiB, garbage in the unused scalar half of odd N, nine kinds
+       of non-canonical item each with a later second offender, read errors
+       with their burst addresses, aborts and reset in mid-traffic, the DMA
+       alone until its ID pool runs empty, descriptor, result and status
+       transfers with their strobes and error responses, and the release
+       rates, at ``FIELD_W`` 64, 384 and 64 in the macro models
+   * - ``make test-msm-recoder``
+     - every pass of 300 scalars with the extreme digits and the longest
+       carry chains, at c and K of 4 and 1, 5 and 3, 7 and 3, 10 and 4,
+       12 and 2, and 4 and 4
+   * - ``make test-msm-stream-verilator``, ``make test-msm-recoder-verilator``
+     - the same benches under Verilator, outside CI

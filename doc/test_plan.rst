@@ -693,12 +693,18 @@ and 61, which benches kill, and reported those copies as not equivalent.
    * - ``bitrev_halt``
      - 62
      - ``bnt_seq_bitrev`` in ``bnt_proof_bitrev``, reset in the first
-       cycle
+       cycle, with pass sizes above ``LOG_ONCHIP``, done events only for
+       accepted requests, and the slot, addresses and done index and
+       address fields at zero
      - ``LOG_ONCHIP`` 4, ``FIELD_W`` 16
    * - ``queue_ring_size``
      - 64
      - ``bnt_csr`` and ``bnt_cmd_queue`` connected as in ``bnt_top``
-       (``bnt_proof_queue``), reset in the first cycle
+       (``bnt_proof_queue``), reset in the first cycle, with descriptor
+       beats only after an accepted fetch, results only for jobs handed
+       over, status write done events only after an accepted status write,
+       descriptors holding their control field alone and APB write data
+       its three lowest bits
      - ``LANES`` 1, ``LOG_ONCHIP`` 4, ``FIELD_W`` 16
    * - ``stream_issue_synth``
      - 49
@@ -892,6 +898,9 @@ table and the directed row, in 886 s (1,686 s of CPU).
 The target failed in that run on rows 62, 64 and 83. The table names
 ``case:mixed_stream`` for row 83, which it survives, and its waiver stands
 beside that of row 29. Rows 62 and 64 are described in the gaps below.
+After their proof wrappers were narrowed, the two rows were run again
+alone (``mutants.py run --ids 62`` and ``--ids 64``), and both proofs
+ended undecided, in 129 s and 458 s. The whole target was not run again.
 
 Long runs
 ---------
@@ -921,6 +930,15 @@ The descriptor and status of every job are checked as well.
      - 4 lanes, ``LOG_ONCHIP`` 12, ``FIELD_W`` 64
      - a 2^24-point inverse coset job in layout 0, then the forward coset
        job in place with the round trip
+   * - ``test-long-2p24-coset-l0-w64-inverse``
+     - 4 lanes, ``LOG_ONCHIP`` 12, ``FIELD_W`` 64
+     - the inverse coset job of ``test-long-2p24-coset-l0-w64`` alone,
+       with every output compared
+   * - ``test-long-2p24-coset-l0-w64-forward``
+     - 4 lanes, ``LOG_ONCHIP`` 12, ``FIELD_W`` 64
+     - the forward coset job of ``test-long-2p24-coset-l0-w64`` in place,
+       on a destination loaded with the computed inverse, with the round
+       trip
    * - ``test-long-2p16-coset-l0-w64``
      - 4 lanes, ``LOG_ONCHIP`` 8, ``FIELD_W`` 64
      - the jobs of ``test-long-2p24-coset-l0-w64`` at 2^16 points, also
@@ -957,6 +975,21 @@ their script generation took 4 min 30 s of processor time (``make
 test-top`` with ``TOP_CASES`` set to them). Each has two jobs of 2^18
 points, one fewer than ``fs_o10_w32_l4_3p``, which is also in ``make
 check``.
+
+The two jobs of ``test-long-2p24-coset-l0-w64`` take hours each, so they
+can also run at once as two targets. Both use the inverse coset transform
+of the seeded source computed by ``dv/model/ntt_inverse.c``, which works
+in 64-bit words with 128-bit products and transforms by decimation in
+frequency, unlike the model, and therefore takes fields up to 64 bits.
+``make test-model`` compares it with the model at 2 to 256 points at 16,
+32 and 64 bits, with and without a coset. The generator of the long cases
+runs it and writes its output beside the script. The inverse half
+compares the whole destination with that output (the testbench command
+``checkfile``), and the forward half loads it as its source
+(``loadfile``), checks six elements of it against direct evaluation, runs
+the forward coset job in place and compares the result with the seeded
+source. Each half has its own output folder and runs on ``LONG_THREADS``
+threads (2 unless given).
 
 The targets run in the simulator. With ``LONG_SIM=verilator`` they run on
 a Verilator build of the same testbench with assertions on, with
@@ -1134,11 +1167,9 @@ budget counts as a failure.
 
 The references of the reduced top level and of the write DMA hold x
 constants, so their proofs let the netlist take any value where the RTL
-gives x. The reduced top level does not route clean, and its proof and
-gate-level cases run on the netlist of that layout, which holds every cell
-and connection although its wires have spacing faults. In the write DMA
-the reference holds x as the unused arm of the store registers' data
-select, and whether that is the only source was not traced.
+gives x. In the write DMA the reference holds x as the unused arm of the
+store registers' data select, and whether that is the only source was not
+traced.
 
 ``make gls`` runs the cases of ``dv/tests/cases/gls`` on the routed
 netlist of the reduced top level, and ``make gls-synth`` on its synthesized
@@ -1226,20 +1257,39 @@ The checks below are missing or partial. Each is given with its reason.
 - Rows 62 and 64 of the deliberate test bugs have neither a kill, a proof
   nor a waiver. They are listed with their reasons in
   ``mutants/unresolved.csv``, which ``make mutants`` reports without
-  failing, and in the known issues of the README. Row 62 lets the
-  bit-reversal scan take a step after the pass has halted. By reading the
-  RTL, no request leaves while the pass is halted, the halt holds until
-  the pass ends and the scan restarts with the next pass, but its proof
-  (``bitrev_halt``) is not decided. ABC's ``pdr`` on the reduced miter of
-  row 62 was also run by hand for about 8 minutes, and for 3 minutes after
-  ``&scorr``, and decided nothing. Row 64 blocks descriptor fetches at a
-  ring size of 1 instead of 0. By reading, the fetch index and
-  ``RING_HEAD`` are always 0 at either size, so no fetch starts, but its
-  proof (``queue_ring_size``) found the two designs different in frame 19.
-  The trace was not read. The wrapper leaves the sequencer's results and
-  the status write responses free, so it can complete a job that was
-  never fetched and move ``RING_TAIL``, which the block does not do, and
-  that may be the cause. No case was written for it.
+  failing, and in the known issues of the README. By reading the RTL,
+  neither fault can be seen at the block's ports or at its own unit's
+  ports under the rules that the unit asserts on its inputs, so no case
+  was written for either.
+- Row 62 lets the bit-reversal scan step after the pass has halted. No
+  request leaves while the pass is halted, the halt holds until the pass
+  ends, the end of the pass and its status do not depend on the scan
+  while it is halted, and the next pass restarts the scan. Its proof
+  (``bitrev_halt``) now keeps the unit's input rules and holds the slot,
+  the addresses and the done events' index and address fields at zero,
+  which leaves 386 registers in the miter. ``dprove`` did not decide it
+  in 117 s, nor in 154 s at a ``MAX_LOG_N`` of 5 instead of 6, ``pdr`` on
+  its reduced miter reached frame 22 in 485 s without an answer, and
+  ``bmc3`` found no difference within 20 cycles of reset in 300 s. Earlier, ``pdr`` on the reduced miter of the free wrapper ran
+  for about 8 minutes, and 3 minutes after ``&scorr``, and decided
+  nothing.
+- Row 64 blocks descriptor fetches at a ring size of 1 instead of 0. The
+  two terms differ only at a ring size of 0 or 1 while the fetch index
+  differs from ``RING_HEAD``. A ``RING_SIZE`` write sets both to 0 and is
+  taken only while nothing is in flight, and the fetch index then moves
+  only by a fetch or by a restart from ``RING_TAIL``, which moves only
+  when a status write completes. The proof with free inputs was reported
+  to find the designs different in frame 19, and that difference needs a
+  status write done event without a status write, which the queue asserts
+  never to happen (``a_swr_done_expected``). Here the same proof ended
+  undecided after 513 s, and ``bmc3`` on its miter reached frame 8 before
+  it was stopped, so no trace was read. The proof now keeps the queue's
+  input rules and narrows the data (see the table of proofs), which
+  leaves 3,280 registers in the miter. ``dprove`` did not decide it in
+  412 s, and ``bmc3`` found no difference within 19 cycles of reset in
+  300 s. With APB write data of 16 bits the reduced miter had 2,882
+  registers, and ``pdr`` on it reached frame 29 in 207 s without an
+  answer.
 - Row 83 is waived by reading the RTL alone. No proof of the sequencer
   with the address generator was attempted.
 - The equivalence proofs of the deliberate test bugs start both designs
@@ -1283,8 +1333,7 @@ The checks below are missing or partial. Each is given with its reason.
   on registers without reset with an incomplete trace.
 - The gate-level runs are simulated without delays, so they check neither
   setup nor hold, and their check for unknown values covers the control
-  outputs, not the address and data payloads. The routed netlist of the
-  reduced top level comes from a layout that does not route clean.
+  outputs, not the address and data payloads.
 - The simulator runs ``bnt_top`` in two states, so an unknown read from a
   register-file macro model shows as a defined value in the top-level and
   address generator runs. The RAM wrapper's assertion catches such a read,

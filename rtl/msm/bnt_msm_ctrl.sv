@@ -90,6 +90,7 @@ module bnt_msm_ctrl
   logic                           last_pass;
   logic                           running;
   logic                           stop_reads;
+  logic                           accumulating;
 
   assign all_idle = i_load_idle && i_recoder_idle && i_sched_idle && i_reduce_idle &&
       i_reads_idle && i_writes_idle;
@@ -98,6 +99,10 @@ module bnt_msm_ctrl
   assign running = state_r inside {CTRL_PASS_START, CTRL_ACCUMULATE, CTRL_ACC_DRAIN, CTRL_REDUCE,
                                    CTRL_COMBINE};
   assign stop_reads = failed_r || state_r == CTRL_STOP;
+
+  // the loader clears its offender flag only when a pass starts, so the flag of an earlier job
+  // still shows in the start cycle
+  assign accumulating = state_r inside {CTRL_ACCUMULATE, CTRL_ACC_DRAIN};
 
   // the first failure of a job decides its status
   always_comb begin
@@ -110,7 +115,7 @@ module bnt_msm_ctrl
         status_nxt.axi_write = 1'b0;
         status_nxt.axi_resp = i_read_error.resp;
         status_nxt.err_addr = i_read_error.addr;
-      end else if (i_bad_valid) begin
+      end else if (i_bad_valid && accumulating) begin
         failed_nxt = 1'b1;
         status_nxt.code = ST_NON_CANONICAL;
         status_nxt.index = i_bad_index;
@@ -233,7 +238,7 @@ module bnt_msm_ctrl
   assign o_result_addr = desc_r.result;
   assign o_result = result_r;
 
-  assign o_acc_cycle = state_r inside {CTRL_ACCUMULATE, CTRL_ACC_DRAIN};
+  assign o_acc_cycle = accumulating;
 
 `ifndef SYNTHESIS
   a_job_only_idle :

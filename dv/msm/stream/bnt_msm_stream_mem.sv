@@ -97,6 +97,8 @@ module bnt_msm_stream_mem
   int unsigned interleaved = 0;
   int unsigned reordered = 0;
   int unsigned page_splits = 0;
+  int unsigned desc_fetches = 0;
+  int unsigned write_bursts = 0;
   longint unsigned cycle = 0;
 
   logic awready_r;
@@ -112,7 +114,6 @@ module bnt_msm_stream_mem
   int unsigned rburst_r;
   logic [AXI_ID_W-1:0] last_rid_r;
   logic last_rlast_r;
-  logic rst_seen_r = 1'b0;
 
   assign o_axi_awready = awready_r && i_rst_n;
   assign o_axi_wready = wready_r && i_rst_n;
@@ -207,6 +208,7 @@ module bnt_msm_stream_mem
       end
     end
     if (i_axi_arid == DESC_TAG && len != 0) violation("descriptor fetch longer than one beat");
+    if (i_axi_arid == DESC_TAG) desc_fetches++;
     if (i_axi_araddr % PAGE == 0) page_splits++;
     reads.push_back('{id: i_axi_arid, addr: i_axi_araddr, len: len,
                       resp: burst_resp(i_axi_araddr, len, 1'b0), due: cycle + rd_latency,
@@ -283,6 +285,7 @@ module bnt_msm_stream_mem
     end else begin
       if (i_axi_awvalid && o_axi_awready) begin
         check_burst(i_axi_awaddr, int'(i_axi_awlen), i_axi_awsize, i_axi_awburst, "write");
+        write_bursts++;
         writes.push_back('{addr: i_axi_awaddr, len: int'(i_axi_awlen),
                            resp: burst_resp(i_axi_awaddr, int'(i_axi_awlen), 1'b1)});
       end
@@ -313,11 +316,10 @@ module bnt_msm_stream_mem
     end
   end
 
-  // the block offers nothing in reset, after its first reset cycle
+  // the block offers nothing in reset, from its first cycle
   always @(posedge i_clk) begin
-    rst_seen_r <= !i_rst_n;
-    if (!i_rst_n && rst_seen_r && (i_axi_arvalid || i_axi_awvalid || i_axi_wvalid ||
-                                   i_axi_rready || i_axi_bready)) begin
+    if (!i_rst_n && (i_axi_arvalid || i_axi_awvalid || i_axi_wvalid || i_axi_rready ||
+                     i_axi_bready)) begin
       violation("valid or ready from the block in reset");
     end
   end

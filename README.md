@@ -125,13 +125,17 @@ The long runs fill their sources from a seed in the testbench, so no script
 holds the vectors. Sampled outputs are compared with direct evaluation of
 the transform, and round trips with the seeded source. They run in the
 simulator, or with `LONG_SIM=verilator` on a threaded Verilator build of
-the same testbench.
+the same testbench. The two halves of `test-long-2p24-coset-l0-w64` each
+have their own output folder and can run at once, on `LONG_THREADS`
+threads each (2 unless given).
 
 | Target | What it runs |
 |---|---|
 | `test-long-2p24` | at 256 bits, an N=2 job, a 2^24-point forward job and the inverse job in place with the round trip |
 | `test-long-2p24-w64` | the same N=2 and 2^24-point forward jobs at 64 bits |
 | `test-long-2p24-coset-l0-w64` | at 64 bits, a 2^24-point inverse coset job in natural layout and the forward coset job in place with the round trip |
+| `test-long-2p24-coset-l0-w64-inverse` | the inverse job of `test-long-2p24-coset-l0-w64` alone, with every output compared to the inverse coset transform of the seeded source computed by `dv/model/ntt_inverse.c` |
+| `test-long-2p24-coset-l0-w64-forward` | the forward coset job of that run in place, on a destination loaded with the same computed inverse, with the round trip |
 | `test-long-2p16-coset-l0-w64` | the same jobs at 2^16 points with `LOG_ONCHIP` 8 |
 | `test-long-3pass` | three-pass jobs at `LOG_ONCHIP` 11 (forward, natural layout, coset, each with the round trip) and 12 (natural layout, coset) at 32 bits |
 | `test-long-2p20-w256` | the 2^20-point forward job of the lane utilization target at 256 bits, with the performance counters |
@@ -150,15 +154,27 @@ constraints in `syn/*.sdc`.
 |---|---|
 | `bnt_mont_mul` | `FIELD_W` 256 |
 | `bnt_lane` | `FIELD_W` 256 |
-| `bnt_twiddle` | `LANES` 1, `LOG_ONCHIP` 8, `FIELD_W` 256, 36 register-file macros |
+| `bnt_twiddle` | `LANES` 1, `LOG_ONCHIP` 8, `FIELD_W` 256, 36 register-file macros, hold repaired to a margin of 20 ps |
 | `bnt_dma_rd`, `bnt_dma_wr` | `LOG_ONCHIP` 12, `FIELD_W` 256 |
-| `bnt_top`, reduced | `LANES` 1, `LOG_ONCHIP` 10, `FIELD_W` 64, modulus 0x7ffffff900000001, scratchpad and twiddle RAMs in 32 register-file macros |
+| `bnt_top`, reduced | `LANES` 1, `LOG_ONCHIP` 10, `FIELD_W` 64, modulus 0x7ffffff900000001, scratchpad and twiddle RAMs in 32 register-file macros placed by `syn/pnr/bnt_top/macro_place.tcl`, hold repaired to a margin of 20 ps |
 
 The reduced top level keeps every unit and its scratchpad banks in macros,
 with one lane and a 64-bit field so that it lays out in minutes. Setup is
 checked at the WC corner with a clock uncertainty of 60 ps and hold at the
 BC corner with 20 ps. The reset input is a false path before placement,
 because resets are left unbuffered until clock tree synthesis.
+
+The 32 macros of the reduced top level are placed by a script in four
+columns, with their pins facing the standard cells. The 128x64 register
+file has its M4 supply rails 0.048 um inside its pin edge, so a via from M5
+onto a pin, or onto a wire run inward from it, breaks the M4 spacing to
+those rails. The script therefore places every pin column halfway between
+two M5 tracks, clear of the M5 straps, and blocks M5 over it, so that the
+pins are reached on M4 from outside the macro. Under the automatic macro
+placement the router left 5,101 violations, 5,042 of them within 0.5 um
+of a pin edge and 4,839 on the 15 macros whose pins lay within 0.011 um of
+an M5 track. The 64x64 register file of the twiddle unit has its rails
+0.096 um inside the edge and routes clean under the automatic placement.
 
 ## Measured results
 
@@ -196,16 +212,16 @@ modules and the twiddle index mask of one-lane builds.
 | full design, 4 lanes, 2^12 scratchpad, slow corner, 3,125 ps | worst setup slack +135.6 ps, total negative slack 0, 1,555,856 cells, 383,664 um^2 | no negative slack | `make synth` |
 | multiplier, routed | setup +1,217.6 ps, hold +3.5 ps, 251,768 cells, 71,103 um^2 core at 53.1%, no router violation, every net routed | no negative setup or hold slack, no router violation | `make pnr` |
 | lane, routed | setup +1,185.2 ps, hold +2.4 ps, 327,946 cells, 91,969 um^2 core at 53.6%, no router violation, every net routed | as above | `make pnr` |
-| twiddle unit, routed | setup +951.3 ps, hold -3.9 ps (total -19.2 ps at BC), 296,715 cells, 133,353 um^2 core at 38.4%, no router violation, every net routed | as above | `make pnr` |
+| twiddle unit, routed | setup +821.6 ps, hold +7.9 ps, 316,162 cells (296,715 before the hold margin), 133,353 um^2 core at 39.6%, no router violation, every net routed | as above | `make pnr-bnt_twiddle` |
 | read DMA, routed | setup +870.5 ps, hold +14.7 ps, 17,644 cells, no router violation, every net routed | as above | `make pnr` |
 | write DMA, routed | setup +857.8 ps, hold +10.7 ps, 18,751 cells, no router violation, every net routed | as above | `make pnr` |
-| reduced top level, routed | not closed: 5,101 router violations left after six rounds, nearly all on M4 and M5 beside the macros, so the flow keeps no parasitics and writes no timing report | as above | `make pnr` |
-| equivalence of routed netlists with their RTL | 6 of 6 blocks proved: multiplier (133 s), lane (158 s), twiddle unit (139 s), read DMA (6 s), write DMA (6 s), reduced top level (158 s, unknown RTL values as don't care, on the netlist of the layout that did not close) | every block proved | `make equiv` |
-| gate-level cases, routed reduced top level, from X | 4 passed, 0 failed, on the netlist of the layout that did not close | all pass | `make gls` |
+| reduced top level, routed | setup +318.1 ps, hold +15.1 ps, 200,959 cells, 109,074 um^2 core at 33.7%, no router violation, every net routed | as above | `make pnr-bnt_top` |
+| equivalence of routed netlists with their RTL | 6 of 6 blocks proved: multiplier (133 s), lane (158 s), twiddle unit (746 s), read DMA (6 s), write DMA (6 s), reduced top level (205 s, unknown RTL values as don't care) | every block proved | `make equiv`, for the twiddle unit and the reduced top level `make equiv-bnt_twiddle` and `make equiv-bnt_top` |
+| gate-level cases, routed reduced top level, from X | 4 passed, 0 failed | all pass | `make gls` |
 | gate-level cases, synthesized reduced top level, from X | 4 passed, 0 failed | all pass | `make gls-synth` |
 | line and branch coverage of `rtl/` | 99.4% lines (2,574 of 2,590), 98.7% branches (1,102 of 1,116) | at least 90% | `make coverage` |
 | top-level cases | 147 passed, 0 failed in `make test`; 7 passed, 0 failed in `make test-release` | all pass | `make test`, `make test-release` |
-| deliberate test bugs (84 rows of `mutants/table.csv`, 1 of `mutants/directed.csv`) | 79 killed (the directed row among them), 2 proved equivalent, 2 survived and waived, 2 unresolved and listed in `mutants/unresolved.csv` (row 62 not decided, row 64 not equivalent in its proof) | every row killed or proved equivalent, at most two waived | `make mutants` |
+| deliberate test bugs (84 rows of `mutants/table.csv`, 1 of `mutants/directed.csv`) | 79 killed (the directed row among them), 2 proved equivalent, 2 survived and waived, 2 unresolved and listed in `mutants/unresolved.csv` (rows 62 and 64, whose proofs are not decided) | every row killed or proved equivalent, at most two waived | `make mutants` |
 | proofs | 14 passed: 9 unbounded (the FIFO at depths 3, 4 and 16, six parts of the multiplier), 5 bounded at depths 8 to 36 | every proof passes | `make formal` |
 | sequencer proof in slot order (`seq.owners`) | passed, bounded at depth 20, 814 s | passes | `make formal-long` |
 | time of `.ci/run` in a clean clone with an empty `HOME`, 8 cores | 18 min 26 s, with one long run in the simulator beside it | about half an hour | `.ci/run` |
@@ -222,14 +238,10 @@ long runs with their wall times in the test plan as well.
   write, so it does not complete within 7,000 cycles. The target is met as
   the period of back-to-back jobs (6,190 cycles). A lone job must cross the
   bus twice and build its tables first.
-- The reduced top level does not route clean. The router leaves 5,101
-  violations after six rounds, nearly all spacing and short faults on M4
-  and M5 beside the register-file macros, so the flow writes no timing
-  report for it and `make pnr` fails. Earlier layouts with other macro halos left between 2,177
-  and 3,746 violations. `make equiv` and `make gls` run on the
-  netlist of that layout, which is complete even though its wires are not.
-- The twiddle unit misses hold at the BC corner by 3.9 ps (total -19.2 ps)
-  after routing (`make pnr`). Two layouts were made and the miss is left.
+- The 128x64 register file's own M4 supply rails lie 0.024 um from the
+  inner ends of its pins, closer than the 0.072 um that M4 asks beside
+  wide metal. The router reports no violation there, and the macro's cell
+  is left empty in the GDS, so no check of the layout covers that spacing.
 - Hold is checked with a clock uncertainty of 20 ps and setup with 60 ps.
   With 60 ps for both, tens of thousands of hold violations were left after
   hold repair had reached its buffer limit.
@@ -283,11 +295,14 @@ long runs with their wall times in the test plan as well.
   shorten the bit-reversal pass by about 9% at 150-cycle write responses.
 - Rows 62 and 64 of `mutants/table.csv` are neither killed, proved
   equivalent nor waived. They are listed with their reasons in
-  `mutants/unresolved.csv`. The proof of row 62 is not decided, and that of
-  row 64 reports a difference in a wrapper whose sequencer results are
-  free. Rows 29 and 83 are waived by reading the RTL, rows 49 and 95 are
-  proved equivalent on the synthesized view at narrow parameters only, and
-  rows 3 and 33 are caught by the width check of `lint-narrow` alone.
+  `mutants/unresolved.csv`. Neither fault can be seen at the ports under
+  the rules that the units assert on their inputs, so no case kills them,
+  and their proofs, now with wrappers that keep those rules, are not
+  decided. A bounded search found no difference within 20 cycles of reset
+  for row 62 and 19 cycles for row 64. Rows 29 and 83 are waived by reading
+  the RTL, rows 49 and 95 are proved equivalent on the synthesized view at
+  narrow parameters only, and rows 3 and 33 are caught by the width check
+  of `lint-narrow` alone.
 - CI aims at half an hour, because it runs coverage, the proofs and the
   deliberate test bugs beside lint, the tests and the design rule check.
   `.ci/run` took 18 to 23 minutes in a clean clone on 8 cores, which is
