@@ -661,8 +661,9 @@ start state left ``o_axi_awvalid`` and ``o_axi_bready`` high.
 ``make test-msm-perf`` measured the following, with memory latency of 150
 cycles and ready stalls on 20% of cycles. The job cycles run from the
 descriptor fetch request to the status write response. The adder
-utilization target of the specification is set at N = 2^16, which was not
-run, so the figure at N = 4,096 is no measure of it.
+utilization target of the specification is set at N = 2^16, which
+``make test-msm-perf`` does not run, so the figure at N = 4,096 is no
+measure of it.
 
 .. list-table::
    :header-rows: 1
@@ -732,5 +733,5 @@ Not tested
   is free.
 - Descriptors changed while the block owns them, and overlapping data,
   whose results are undefined.
-- The adder utilization target at N = 2^16, which ``make test-msm-perf``
-  does not run.
+- The adder utilization target at N = 2^16. ``make test-msm-perf-2p16``
+  runs it, and was not run for the results above.
