@@ -3,8 +3,9 @@
 
 MSM_BUILDS := full narrow
 msm_full_PARAMS :=
-msm_narrow_PARAMS := -GFIELD_W=64 "-GMODULUS=384'h3fffffffffffffc7" -GCURVE_B=2 \
-  "-GSCALAR_MODULUS=256'hfff1" -GWINDOW_BITS=4 -GWINDOWS_PER_PASS=2 -GREDUCE_SEGMENTS=2
+msm_test_curve_PARAMS := -GFIELD_W=64 "-GMODULUS=384'h3fffffffffffffc7" -GCURVE_B=2 \
+  "-GSCALAR_MODULUS=256'hfff1" -GWINDOW_BITS=4 -GWINDOWS_PER_PASS=2
+msm_narrow_PARAMS := $(msm_test_curve_PARAMS) -GREDUCE_SEGMENTS=2
 
 # Verilator runs out of memory on the full-width top with its twelve 384-bit multipliers, so the
 # full build is linted by slang here and by Verilator unit by unit at 384 bits (lint-mul-384,
@@ -23,9 +24,9 @@ elab-msm-%:
 # more segments than buckets must stop elaboration with the reducer's message
 test-msm-segments-check:
 	mkdir -p $(BUILD)/msm-segments
-	! $(call LINT_SLANG_TOP,bnt_msm_top) -F dv/lint/slang.f -F rtl/msm.f $(msm_narrow_PARAMS) \
+	! $(call LINT_SLANG_TOP,bnt_msm_top) -F dv/lint/slang.f -F rtl/msm.f $(msm_test_curve_PARAMS) \
 	  -GREDUCE_SEGMENTS=16 > $(BUILD)/msm-segments/elab.log 2>&1
-	grep -q 'REDUCE_SEGMENTS' $(BUILD)/msm-segments/elab.log
+	grep -E 'REDUCE_SEGMENTS 16 exceeds the 8 buckets' $(BUILD)/msm-segments/elab.log
 
 MSM_LINT += $(addprefix lint-msm-,$(MSM_BUILDS))
 MSM_ELAB += $(addprefix elab-msm-,$(MSM_BUILDS))
