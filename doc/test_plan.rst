@@ -1003,7 +1003,7 @@ Long-run results
 
 The runs below ran in the simulator on the release RTL unless the row
 says otherwise, on an 8-core machine shared with layout and other runs
-(load average 1 to 25). Wall time is that of the simulator alone, from
+(load average 1 to 35). Wall time is that of the simulator alone, from
 start to exit, including its compile. The cycles of a long case run from
 the ``RING_HEAD`` write of a job to its status write. Those of the two
 ``fs_*`` cases run from before the first ``RING_HEAD`` write to the end of
@@ -1066,6 +1066,16 @@ every case equal those of the runs on the RTL before release 1.0.
      - 63,838,018 (forward), after 430 (N=2 job)
      - 51 min 5 s
      - passed, 26 checks (the N=2 job, the status and six sampled outputs)
+   * - ``test-long-2p24-coset-l0-w64-inverse``
+     - 86,378,426
+     - 2 h 10 min 26 s
+     - passed, 20 checks (the status, six sampled outputs and all 2^24
+       outputs against ``dv/model/ntt_inverse.c``)
+   * - ``test-long-2p24-coset-l0-w64-forward``
+     - 86,371,210
+     - 2 h 11 min 30 s
+     - passed, 13 checks (six loaded elements against direct evaluation,
+       the status, and the round trip over all 2^24 elements)
    * - ``test-long-2p24``, unfinished, RTL before release 1.0
      - 430 (N=2 job), then 41 million of the 2^24-point forward job when
        the run was stopped, 3 h 17 min after its start
@@ -1077,6 +1087,19 @@ every case equal those of the runs on the RTL before release 1.0.
      - not finished
      - inverse job DONE and its six sampled outputs equal to direct
        evaluation, no check failed up to that point
+
+The two halves of ``test-long-2p24-coset-l0-w64`` ran at once, each on
+one thread (``LONG_THREADS=1``), on the release RTL, before the
+multiplier's modulus was widened to 384 bits. In both runs the simulator
+reported an internal fault near cycle 57 million, started the run again
+from the beginning without one of its optimizations, printed nothing
+until it had passed the earlier point, and then went on to the end. The
+wall times above include that repeat, so each run simulated about 143
+million cycles in all, at about 18,000 cycles per second of wall time. The
+generation of each script, with its six sampled outputs in Python and the
+independent inverse transform, took about 1.5 minutes before that. The
+inverse job took exactly as many cycles as in the earlier run of
+``test-long-2p24-coset-l0-w64``.
 
 Simulator speed
 ~~~~~~~~~~~~~~~

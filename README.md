@@ -201,7 +201,8 @@ modules and the twiddle index mask of one-lane builds.
 | 2^16-point inverse coset job in natural layout and its round trip, `FIELD_W` 64 | 424,553 and 424,530 cycles, passed | none | `make test-long-2p16-coset-l0-w64` |
 | 2^21-point inverse coset job, then a forward coset round trip in place, `FIELD_W` 32 | 6,625,829 and 6,622,440 cycles, DONE, sampled outputs equal to direct evaluation, the round trip returns the input | none | `make test-long-2p21-coset` |
 | 2^24-point forward four-step job after an N=2 job, `FIELD_W` 64 | 63,838,018 cycles, DONE, six sampled outputs equal to direct evaluation | none | `make test-long-2p24-w64` |
-| 2^24-point inverse coset job in natural layout, `FIELD_W` 64 (p) | 86,378,426 cycles, DONE, six sampled outputs equal to direct evaluation; the forward round trip was stopped at about 20 million cycles | none | `make test-long-2p24-coset-l0-w64` |
+| 2^24-point inverse coset job in natural layout, `FIELD_W` 64 | 86,378,426 cycles, DONE, all 2^24 outputs equal to the independent inverse transform, six sampled outputs equal to direct evaluation | none | `make test-long-2p24-coset-l0-w64-inverse` |
+| 2^24-point forward coset job in natural layout in place, on the independent inverse transform of the seeded source, `FIELD_W` 64 | 86,371,210 cycles, DONE, the round trip returns all 2^24 elements of the seeded source | none | `make test-long-2p24-coset-l0-w64-forward` |
 | 2^24-point forward job at `FIELD_W` 256 (p) | stopped at 41 million of about 128 million cycles, after the N=2 job passed | none | `make test-long-2p24` |
 | bit-reversal pass, `LOG_ONCHIP` 12, 2^14 elements, write responses after 150 cycles | 5,032 cycles per 2^12 elements (5,517 with 20% ready stalls) | none | `make test-reversal` (`test-reversal-rate`) |
 | twiddle stage tables of a 2^12-point job | 4,352 cycles | fits under the compute of the previous job | `make test-twiddle` |
@@ -256,13 +257,12 @@ long runs with their wall times in the test plan as well.
 - The gate-level runs are simulated without delays, so they check neither
   setup nor hold. Their check for unknown values covers the control
   outputs, not the address and data payloads.
-- `make test-long-2p24` (256 bits) has not been run to its end, and the
-  forward round trip of `make test-long-2p24-coset-l0-w64` was stopped at
-  about 20 million cycles. These two runs take five hours or more each in
-  the simulator and ran on the RTL before release 1.0 (rows marked (p)).
-  Apart from the 2^24-point inverse coset job of that run, the largest
-  natural-layout and coset jobs that passed have 2^22 points
-  (`make test-long-3pass`).
+- `make test-long-2p24` (256 bits) has not been run to its end. It takes
+  five hours or more in the simulator and ran on the RTL before release
+  1.0 (the row marked (p)). The 2^24-point coset round trip at 64 bits
+  passed as its two halves, each run on its own, and
+  `make test-long-2p24-coset-l0-w64`, which runs both jobs in one
+  simulation, has not been run to its end.
 - The factor table of a column batch takes longer than the batch's stages
   with four lanes below `LOG_ONCHIP` 12, so smaller builds wait for factors
   in column passes. No target applies there.
