@@ -47,6 +47,17 @@ DMA_BENCHES = ["test-dma-16", "test-dma-256"] + REVERSAL_BENCHES
 # the RAM wrapper's macro branch is built only here
 MACRO_BENCHES = [f"test-agen-macros-{build}" for build in ("4-256-8", "2-32-11")]
 
+# MSM engine
+MSM_FILES = ["-F", "rtl/msm.f"]
+MSM_SCHED_BENCHES = [f"test-msm-sched-{build}" for build in ("c4k1", "c6k4", "c6k3q64", "c10k4")]
+MSM_REDUCE_BENCHES = [f"test-msm-reduce-{build}" for build in (
+    "c5k1s1", "c4k2s2one", "c4k4s8", "c6k3s4", "c6k2s8t", "c6k2s8f", "c8k4s1one", "c12k1s32",
+    "c10k4s16f", "c10k4s16r", "c10k4s16rt")]
+MSM_PADD_BENCHES = [f"test-msm-padd-{build}" for build in ("64", "64b16", "61b15", "384")]
+MSM_STREAM_BENCHES = [f"test-msm-stream-{build}" for build in ("64", "384", "64-macros")]
+MSM_RECODER_BENCHES = [f"test-msm-recoder-{build}" for build in (
+    "4-1-fff1", "5-3-1fffffd9", "4-4-r", "7-3-r", "10-4-r", "12-2-r")]
+
 
 class Unit:
     def __init__(self, kind, patterns, benches, build):
@@ -78,6 +89,17 @@ UNITS = {
     "spad": Unit("datapath", ["rtl/spad/*.sv"], AGEN_BENCHES + REVERSAL_BENCHES,
                  ("bnt_top", TOP_FILES)),
     "pkg": Unit("datapath", ["rtl/*_pkg.sv"], [], ("bnt_top", TOP_FILES)),
+    "msm_sched": Unit("control", ["rtl/msm/bnt_msm_sched.sv", "rtl/msm/bnt_msm_buckets.sv"],
+                      MSM_SCHED_BENCHES, ("bnt_msm_top", MSM_FILES)),
+    "msm_reduce": Unit("control", ["rtl/msm/bnt_msm_reduce*.sv"], MSM_REDUCE_BENCHES,
+                       ("bnt_msm_top", MSM_FILES)),
+    "msm_stream": Unit("control", ["rtl/msm/bnt_msm_dma.sv", "rtl/msm/bnt_msm_loader.sv"],
+                       MSM_STREAM_BENCHES, ("bnt_msm_top", MSM_FILES)),
+    "msm_padd": Unit("datapath", ["rtl/msm/bnt_msm_padd*.sv"], MSM_PADD_BENCHES,
+                     ("bnt_msm_top", MSM_FILES)),
+    "msm_recoder": Unit("datapath", ["rtl/msm/bnt_msm_recoder.sv"], MSM_RECODER_BENCHES,
+                        ("bnt_msm_top", MSM_FILES)),
+    "msm_control": Unit("control", ["rtl/msm/*.sv"], [], ("bnt_msm_top", MSM_FILES)),
 }
 
 # lines that belong to declarations, assertions or simulation only
@@ -674,7 +696,8 @@ def seek(args):
         return 0
     runner = Runner(args)
     runner.build.mkdir(parents=True, exist_ok=True)
-    names = args.cases or sorted(path.stem for path in (ROOT / "dv/tests/cases").glob("*.json"))
+    names = [] if args.benches_only else (
+        args.cases or sorted(path.stem for path in (ROOT / "dv/tests/cases").glob("*.json")))
     benches = sorted({bench for row in wanted for bench in UNITS[row["unit"]].benches})
     broken = set(runner.prepare(benches + [f"case:{name}" for name in names], True))
     cases = sorted((name for name in names if f"case:{name}" not in broken
@@ -746,6 +769,8 @@ def main():
         else:
             sub.add_argument("ids", nargs="*")
             sub.add_argument("--cases", nargs="*", default=[], help="cases to try")
+            sub.add_argument("--benches-only", action="store_true",
+                             help="try the unit benches alone, no top-level case")
             sub.add_argument("--max-seconds", type=float, default=120,
                              help="cases that ran longer unchanged are not tried")
     args = parser.parse_args()
