@@ -828,6 +828,45 @@ in control logic.
      - datapath
      - ``bnt_pkg.sv``
      - none
+   * - ``msm_sched``
+     - control
+     - ``msm/bnt_msm_sched.sv``, ``msm/bnt_msm_buckets.sv``
+     - ``test-msm-sched-*``
+   * - ``msm_reduce``
+     - control
+     - ``msm/bnt_msm_reduce*.sv``
+     - ``test-msm-reduce-*``
+   * - ``msm_stream``
+     - control
+     - ``msm/bnt_msm_dma.sv``, ``msm/bnt_msm_loader.sv``
+     - ``test-msm-stream-*``
+   * - ``msm_padd``
+     - datapath
+     - ``msm/bnt_msm_padd*.sv``
+     - ``test-msm-padd-*``
+   * - ``msm_recoder``
+     - datapath
+     - ``msm/bnt_msm_recoder.sv``
+     - ``test-msm-recoder-*``
+   * - ``msm_control``
+     - control
+     - the other files of ``msm/``
+     - none
+
+The MSM units were drawn once their own benches passed: rows 104 to 135
+for ``msm_sched``, ``msm_reduce``, ``msm_stream``, ``msm_padd`` and
+``msm_recoder`` (``mutants.py draw-due`` with seed 1), 23 of them in
+control logic. Their tests were sought among the unit benches alone
+(``mutants.py seek`` with ``--benches-only``), and row 131 did not build
+and left the table. ``mutants.py run`` on the 31 remaining rows with two
+jobs took 196 s (344 s of CPU): 25 killed and 6 not killed (104, 107,
+108, 122, 127 and 130), which are listed with their reasons in
+``mutants/unresolved.csv``. Five of them change nothing that a bench can
+see. Row 108 stops every read of the bucket RAM, and the scheduler bench
+then waits without end, because it has no cycle watchdog. The rows of
+``msm_control`` are not drawn, because those units have no bench of their
+own and ``test-msm-segments-check`` fails on the merged tree. Since the
+MSM rows are in the table, ``make mutants`` runs them with the others.
 
 After a change that moves lines or adds files, the table is brought up to
 date by this sequence, which changes nothing when nothing is due:
