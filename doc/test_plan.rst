@@ -859,11 +859,13 @@ for ``msm_sched``, ``msm_reduce``, ``msm_stream``, ``msm_padd`` and
 control logic. Their tests were sought among the unit benches alone
 (``mutants.py seek`` with ``--benches-only``), and row 131 did not build
 and left the table. ``mutants.py run`` on the 31 remaining rows with two
-jobs took 196 s (344 s of CPU): 25 killed and 6 not killed (104, 107,
-108, 122, 127 and 130), which are listed with their reasons in
-``mutants/unresolved.csv``. Five of them change nothing that a bench can
-see. Row 108 stops every read of the bucket RAM, and the scheduler bench
-then waits without end, because it has no cycle watchdog. The rows of
+jobs took 196 s (344 s of CPU): 25 killed and 6 without a test. Row 108
+stops every read of the bucket RAM, and the scheduler bench then waited
+without end for its read-back, so the read-back of each bucket now fails
+after 64 cycles and ``test-msm-sched-c4k1`` kills the row (7 s alone).
+The other five (104, 107, 122, 127 and 130) change nothing that a bench
+can see, and are listed with their reasons in ``mutants/unresolved.csv``.
+No proof was tried for them. The rows of
 ``msm_control`` are not drawn, because those units have no bench of their
 own and ``test-msm-segments-check`` fails on the merged tree. Since the
 MSM rows are in the table, ``make mutants`` runs them with the others.

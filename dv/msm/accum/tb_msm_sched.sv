@@ -18,6 +18,8 @@ module tb_msm_sched;
   localparam int unsigned MAX_ITEMS = 4096;
   // cycles a pass may take per item, beyond the serialized worst case of one bucket
   localparam longint unsigned ITEM_LIMIT = PADD_LATENCY + 16;
+  // cycles the read-back may wait for one bucket, well above the read latency
+  localparam int unsigned READ_LIMIT = 64;
 
   typedef group#(FIELD_W, MODULUS) g;
 
@@ -290,10 +292,19 @@ module tb_msm_sched;
       end
       begin
         for (int i = 0; i < ENTRIES; i++) begin
+          int unsigned waited;
+          waited = 0;
           do begin
             @(posedge clk);
             #1;
-          end while (!rd_valid);
+            waited++;
+          end while (!rd_valid && waited < READ_LIMIT);
+          if (!rd_valid) begin
+            $display("sched: %s: no read data for bucket %0d after %0d cycles", name, i,
+                     READ_LIMIT);
+            mismatches += ENTRIES - i;
+            break;
+          end
           if (!same_point(rd_point, expect_bucket[i])) begin
             if (mismatches < 5) begin
               $display("sched: %s: bucket %0d is %0h, expected %0h", name, i, rd_point,

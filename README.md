@@ -223,7 +223,7 @@ modules and the twiddle index mask of one-lane builds.
 | line and branch coverage of `rtl/` | 99.4% lines (2,574 of 2,590), 98.7% branches (1,102 of 1,116) | at least 90% | `make coverage` |
 | top-level cases | 147 passed, 0 failed in `make test`; 7 passed, 0 failed in `make test-release` | all pass | `make test`, `make test-release` |
 | deliberate test bugs (84 rows of `mutants/table.csv`, 1 of `mutants/directed.csv`) | 79 killed (the directed row among them), 2 proved equivalent, 2 survived and waived, 2 unresolved and listed in `mutants/unresolved.csv` (rows 62 and 64, whose proofs are not decided) | every row killed or proved equivalent, at most two waived | `make mutants` |
-| deliberate test bugs of the MSM units (rows 104 to 135 of `mutants/table.csv`, without row 131, which does not build) | 25 killed by the unit benches, 6 unresolved and listed in `mutants/unresolved.csv`, 196 s with two jobs | every row killed or proved equivalent | `mutants/mutants.py run --ids` on those rows |
+| deliberate test bugs of the MSM units (rows 104 to 135 of `mutants/table.csv`, without row 131, which does not build) | 26 killed by the unit benches (row 108 in a run of its own after the scheduler bench's read-back was bounded), 5 unresolved and listed in `mutants/unresolved.csv`, 196 s with two jobs for the other 30 | every row killed or proved equivalent | `mutants/mutants.py run --ids` on those rows |
 | proofs | 14 passed: 9 unbounded (the FIFO at depths 3, 4 and 16, six parts of the multiplier), 5 bounded at depths 8 to 36 | every proof passes | `make formal` |
 | sequencer proof in slot order (`seq.owners`) | passed, bounded at depth 20, 814 s | passes | `make formal-long` |
 | time of `.ci/run` in a clean clone with an empty `HOME`, 8 cores | 18 min 26 s, with one long run in the simulator beside it | about half an hour | `.ci/run` |
@@ -304,12 +304,12 @@ long runs with their wall times in the test plan as well.
   the RTL, rows 49 and 95 are proved equivalent on the synthesized view at
   narrow parameters only, and rows 3 and 33 are caught by the width check
   of `lint-narrow` alone.
-- Six rows of the MSM units (104, 107, 108, 122, 127 and 130) are not
-  killed and are listed with their reasons in `mutants/unresolved.csv`.
-  Five of them change nothing that a bench can see and have no proof.
-  Row 108 stops every read of the bucket RAM, and the scheduler bench then
-  waits without end, because it has no cycle watchdog. The MSM control
-  units (CSR, queue, controller and top level) have no rows yet.
+- Five rows of the MSM units (104, 107, 122, 127 and 130) are not killed
+  and are listed with their reasons in `mutants/unresolved.csv`. They
+  change nothing that a bench can see, and no proof was tried for them.
+  The MSM control units (CSR, queue, controller and top level) have no
+  rows yet, because they have no bench of their own and
+  `test-msm-segments-check` fails.
 - CI aims at half an hour, because it runs coverage, the proofs and the
   deliberate test bugs beside lint, the tests and the design rule check.
   `.ci/run` took 18 to 23 minutes in a clean clone on 8 cores, which is
