@@ -865,7 +865,8 @@ without end for its read-back, so the read-back of each bucket now fails
 after 64 cycles and ``test-msm-sched-c4k1`` kills the row (7 s alone).
 The other five (104, 107, 122, 127 and 130) change nothing that a bench
 can see, and are listed with their reasons in ``mutants/unresolved.csv``.
-No proof was tried for them. The rows of
+No proof was tried for them. Row 136 replaces row 131 in the point adder
+and is killed by ``test-msm-padd-64`` (22 s alone). The rows of
 ``msm_control`` are not drawn, because those units have no bench of their
 own and ``test-msm-segments-check`` fails on the merged tree. Since the
 MSM rows are in the table, ``make mutants`` runs them with the others.
