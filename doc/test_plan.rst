@@ -866,7 +866,9 @@ after 64 cycles and ``test-msm-sched-c4k1`` kills the row (7 s alone).
 The other five (104, 107, 122, 127 and 130) change nothing that a bench
 can see, and are listed with their reasons in ``mutants/unresolved.csv``.
 No proof was tried for them. Row 136 replaces row 131 in the point adder
-and is killed by ``test-msm-padd-64`` (22 s alone). The rows of
+and is killed by ``test-msm-padd-64``. A last run of the 32 MSM rows with
+two jobs took 136 s (349 s of CPU) and ended with 27 killed and the five
+unresolved rows. The rows of
 ``msm_control`` are not drawn, because those units have no bench of their
 own and ``test-msm-segments-check`` fails on the merged tree. Since the
 MSM rows are in the table, ``make mutants`` runs them with the others.

@@ -223,7 +223,7 @@ modules and the twiddle index mask of one-lane builds.
 | line and branch coverage of `rtl/` | 99.4% lines (2,574 of 2,590), 98.7% branches (1,102 of 1,116) | at least 90% | `make coverage` |
 | top-level cases | 147 passed, 0 failed in `make test`; 7 passed, 0 failed in `make test-release` | all pass | `make test`, `make test-release` |
 | deliberate test bugs (84 rows of `mutants/table.csv`, 1 of `mutants/directed.csv`) | 79 killed (the directed row among them), 2 proved equivalent, 2 survived and waived, 2 unresolved and listed in `mutants/unresolved.csv` (rows 62 and 64, whose proofs are not decided) | every row killed or proved equivalent, at most two waived | `make mutants` |
-| deliberate test bugs of the MSM units (rows 104 to 136 of `mutants/table.csv`, without row 131, which does not build) | 27 killed by the unit benches (rows 108 and 136 in runs of their own, 7 s and 22 s), 5 unresolved and listed in `mutants/unresolved.csv`, 196 s with two jobs for the other 30 | every row killed or proved equivalent | `mutants/mutants.py run --ids` on those rows |
+| deliberate test bugs of the MSM units (rows 104 to 136 of `mutants/table.csv`, without row 131, which does not build) | 27 killed by the unit benches, 5 unresolved and listed in `mutants/unresolved.csv`, 136 s with two jobs (349 s of CPU) | every row killed or proved equivalent | `mutants/mutants.py run --ids` on those rows |
 | proofs | 14 passed: 9 unbounded (the FIFO at depths 3, 4 and 16, six parts of the multiplier), 5 bounded at depths 8 to 36 | every proof passes | `make formal` |
 | sequencer proof in slot order (`seq.owners`) | passed, bounded at depth 20, 814 s | passes | `make formal-long` |
 | time of `.ci/run` in a clean clone with an empty `HOME`, 8 cores | 18 min 26 s, with one long run in the simulator beside it | about half an hour | `.ci/run` |
