@@ -916,7 +916,8 @@ macro builds, the only ones that build that branch. Its replacement, row
 103, is killed by ``test-reversal-4``, the first bench that a seek tries.
 Rows 3 and 33 change the width of a port in the multiplier and leave every
 product unchanged, and only the width check of ``lint-narrow`` fails on
-them.
+them. Row 3 left the table when the multiplier's Karatsuba leaves were
+rewritten and its line was gone.
 
 The last run of ``make mutants MUTANT_JOBS=4`` took the 84 rows of the
 table and the directed row, in 886 s (1,686 s of CPU).

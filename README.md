@@ -302,8 +302,8 @@ long runs with their wall times in the test plan as well.
   decided. A bounded search found no difference within 20 cycles of reset
   for row 62 and 19 cycles for row 64. Rows 29 and 83 are waived by reading
   the RTL, rows 49 and 95 are proved equivalent on the synthesized view at
-  narrow parameters only, and rows 3 and 33 are caught by the width check
-  of `lint-narrow` alone.
+  narrow parameters only, and row 33 is caught by the width check of
+  `lint-narrow` alone.
 - Five rows of the MSM units (104, 107, 122, 127 and 130) are not killed
   and are listed with their reasons in `mutants/unresolved.csv`. They
   change nothing that a bench can see, and no proof was tried for them.
