@@ -828,6 +828,50 @@ in control logic.
      - datapath
      - ``bnt_pkg.sv``
      - none
+   * - ``msm_sched``
+     - control
+     - ``msm/bnt_msm_sched.sv``, ``msm/bnt_msm_buckets.sv``
+     - ``test-msm-sched-*``
+   * - ``msm_reduce``
+     - control
+     - ``msm/bnt_msm_reduce*.sv``
+     - ``test-msm-reduce-*``
+   * - ``msm_stream``
+     - control
+     - ``msm/bnt_msm_dma.sv``, ``msm/bnt_msm_loader.sv``
+     - ``test-msm-stream-*``
+   * - ``msm_padd``
+     - datapath
+     - ``msm/bnt_msm_padd*.sv``
+     - ``test-msm-padd-*``
+   * - ``msm_recoder``
+     - datapath
+     - ``msm/bnt_msm_recoder.sv``
+     - ``test-msm-recoder-*``
+   * - ``msm_control``
+     - control
+     - the other files of ``msm/``
+     - none
+
+The MSM units were drawn once their own benches passed: rows 104 to 135
+for ``msm_sched``, ``msm_reduce``, ``msm_stream``, ``msm_padd`` and
+``msm_recoder`` (``mutants.py draw-due`` with seed 1), 23 of them in
+control logic. Their tests were sought among the unit benches alone
+(``mutants.py seek`` with ``--benches-only``), and row 131 did not build
+and left the table. ``mutants.py run`` on the 31 remaining rows with two
+jobs took 196 s (344 s of CPU): 25 killed and 6 without a test. Row 108
+stops every read of the bucket RAM, and the scheduler bench then waited
+without end for its read-back, so the read-back of each bucket now fails
+after 64 cycles and ``test-msm-sched-c4k1`` kills the row (7 s alone).
+The other five (104, 107, 122, 127 and 130) change nothing that a bench
+can see, and are listed with their reasons in ``mutants/unresolved.csv``.
+No proof was tried for them. Row 136 replaces row 131 in the point adder
+and is killed by ``test-msm-padd-64``. A last run of the 32 MSM rows with
+two jobs took 136 s (349 s of CPU) and ended with 27 killed and the five
+unresolved rows. The rows of
+``msm_control`` are not drawn, because those units have no bench of their
+own and ``test-msm-segments-check`` fails on the merged tree. Since the
+MSM rows are in the table, ``make mutants`` runs them with the others.
 
 After a change that moves lines or adds files, the table is brought up to
 date by this sequence, which changes nothing when nothing is due:
@@ -872,7 +916,8 @@ macro builds, the only ones that build that branch. Its replacement, row
 103, is killed by ``test-reversal-4``, the first bench that a seek tries.
 Rows 3 and 33 change the width of a port in the multiplier and leave every
 product unchanged, and only the width check of ``lint-narrow`` fails on
-them.
+them. Row 3 left the table when the multiplier's Karatsuba leaves were
+rewritten and its line was gone.
 
 The last run of ``make mutants MUTANT_JOBS=4`` took the 84 rows of the
 table and the directed row, in 886 s (1,686 s of CPU).
@@ -1003,7 +1048,7 @@ Long-run results
 
 The runs below ran in the simulator on the release RTL unless the row
 says otherwise, on an 8-core machine shared with layout and other runs
-(load average 1 to 25). Wall time is that of the simulator alone, from
+(load average 1 to 35). Wall time is that of the simulator alone, from
 start to exit, including its compile. The cycles of a long case run from
 the ``RING_HEAD`` write of a job to its status write. Those of the two
 ``fs_*`` cases run from before the first ``RING_HEAD`` write to the end of
@@ -1066,6 +1111,16 @@ every case equal those of the runs on the RTL before release 1.0.
      - 63,838,018 (forward), after 430 (N=2 job)
      - 51 min 5 s
      - passed, 26 checks (the N=2 job, the status and six sampled outputs)
+   * - ``test-long-2p24-coset-l0-w64-inverse``
+     - 86,378,426
+     - 2 h 10 min 26 s
+     - passed, 20 checks (the status, six sampled outputs and all 2^24
+       outputs against ``dv/model/ntt_inverse.c``)
+   * - ``test-long-2p24-coset-l0-w64-forward``
+     - 86,371,210
+     - 2 h 11 min 30 s
+     - passed, 13 checks (six loaded elements against direct evaluation,
+       the status, and the round trip over all 2^24 elements)
    * - ``test-long-2p24``, unfinished, RTL before release 1.0
      - 430 (N=2 job), then 41 million of the 2^24-point forward job when
        the run was stopped, 3 h 17 min after its start
@@ -1077,6 +1132,19 @@ every case equal those of the runs on the RTL before release 1.0.
      - not finished
      - inverse job DONE and its six sampled outputs equal to direct
        evaluation, no check failed up to that point
+
+The two halves of ``test-long-2p24-coset-l0-w64`` ran at once, each on
+one thread (``LONG_THREADS=1``), on the release RTL, before the
+multiplier's modulus was widened to 384 bits. In both runs the simulator
+reported an internal fault near cycle 57 million, started the run again
+from the beginning without one of its optimizations, printed nothing
+until it had passed the earlier point, and then went on to the end. The
+wall times above include that repeat, so each run simulated about 143
+million cycles in all, at about 18,000 cycles per second of wall time. The
+generation of each script, with its six sampled outputs in Python and the
+independent inverse transform, took about 1.5 minutes before that. The
+inverse job took exactly as many cycles as in the earlier run of
+``test-long-2p24-coset-l0-w64``.
 
 Simulator speed
 ~~~~~~~~~~~~~~~

@@ -201,7 +201,8 @@ modules and the twiddle index mask of one-lane builds.
 | 2^16-point inverse coset job in natural layout and its round trip, `FIELD_W` 64 | 424,553 and 424,530 cycles, passed | none | `make test-long-2p16-coset-l0-w64` |
 | 2^21-point inverse coset job, then a forward coset round trip in place, `FIELD_W` 32 | 6,625,829 and 6,622,440 cycles, DONE, sampled outputs equal to direct evaluation, the round trip returns the input | none | `make test-long-2p21-coset` |
 | 2^24-point forward four-step job after an N=2 job, `FIELD_W` 64 | 63,838,018 cycles, DONE, six sampled outputs equal to direct evaluation | none | `make test-long-2p24-w64` |
-| 2^24-point inverse coset job in natural layout, `FIELD_W` 64 (p) | 86,378,426 cycles, DONE, six sampled outputs equal to direct evaluation; the forward round trip was stopped at about 20 million cycles | none | `make test-long-2p24-coset-l0-w64` |
+| 2^24-point inverse coset job in natural layout, `FIELD_W` 64 | 86,378,426 cycles, DONE, all 2^24 outputs equal to the independent inverse transform, six sampled outputs equal to direct evaluation | none | `make test-long-2p24-coset-l0-w64-inverse` |
+| 2^24-point forward coset job in natural layout in place, on the independent inverse transform of the seeded source, `FIELD_W` 64 | 86,371,210 cycles, DONE, the round trip returns all 2^24 elements of the seeded source | none | `make test-long-2p24-coset-l0-w64-forward` |
 | 2^24-point forward job at `FIELD_W` 256 (p) | stopped at 41 million of about 128 million cycles, after the N=2 job passed | none | `make test-long-2p24` |
 | bit-reversal pass, `LOG_ONCHIP` 12, 2^14 elements, write responses after 150 cycles | 5,032 cycles per 2^12 elements (5,517 with 20% ready stalls) | none | `make test-reversal` (`test-reversal-rate`) |
 | twiddle stage tables of a 2^12-point job | 4,352 cycles | fits under the compute of the previous job | `make test-twiddle` |
@@ -222,6 +223,7 @@ modules and the twiddle index mask of one-lane builds.
 | line and branch coverage of `rtl/` | 99.4% lines (2,574 of 2,590), 98.7% branches (1,102 of 1,116) | at least 90% | `make coverage` |
 | top-level cases | 147 passed, 0 failed in `make test`; 7 passed, 0 failed in `make test-release` | all pass | `make test`, `make test-release` |
 | deliberate test bugs (84 rows of `mutants/table.csv`, 1 of `mutants/directed.csv`) | 79 killed (the directed row among them), 2 proved equivalent, 2 survived and waived, 2 unresolved and listed in `mutants/unresolved.csv` (rows 62 and 64, whose proofs are not decided) | every row killed or proved equivalent, at most two waived | `make mutants` |
+| deliberate test bugs of the MSM units (rows 104 to 136 of `mutants/table.csv`, without row 131, which does not build) | 27 killed by the unit benches, 5 unresolved and listed in `mutants/unresolved.csv`, 136 s with two jobs (349 s of CPU) | every row killed or proved equivalent | `mutants/mutants.py run --ids` on those rows |
 | proofs | 14 passed: 9 unbounded (the FIFO at depths 3, 4 and 16, six parts of the multiplier), 5 bounded at depths 8 to 36 | every proof passes | `make formal` |
 | sequencer proof in slot order (`seq.owners`) | passed, bounded at depth 20, 814 s | passes | `make formal-long` |
 | time of `.ci/run` in a clean clone with an empty `HOME`, 8 cores | 18 min 26 s, with one long run in the simulator beside it | about half an hour | `.ci/run` |
@@ -256,13 +258,12 @@ long runs with their wall times in the test plan as well.
 - The gate-level runs are simulated without delays, so they check neither
   setup nor hold. Their check for unknown values covers the control
   outputs, not the address and data payloads.
-- `make test-long-2p24` (256 bits) has not been run to its end, and the
-  forward round trip of `make test-long-2p24-coset-l0-w64` was stopped at
-  about 20 million cycles. These two runs take five hours or more each in
-  the simulator and ran on the RTL before release 1.0 (rows marked (p)).
-  Apart from the 2^24-point inverse coset job of that run, the largest
-  natural-layout and coset jobs that passed have 2^22 points
-  (`make test-long-3pass`).
+- `make test-long-2p24` (256 bits) has not been run to its end. It takes
+  five hours or more in the simulator and ran on the RTL before release
+  1.0 (the row marked (p)). The 2^24-point coset round trip at 64 bits
+  passed as its two halves, each run on its own, and
+  `make test-long-2p24-coset-l0-w64`, which runs both jobs in one
+  simulation, has not been run to its end.
 - The factor table of a column batch takes longer than the batch's stages
   with four lanes below `LOG_ONCHIP` 12, so smaller builds wait for factors
   in column passes. No target applies there.
@@ -301,8 +302,14 @@ long runs with their wall times in the test plan as well.
   decided. A bounded search found no difference within 20 cycles of reset
   for row 62 and 19 cycles for row 64. Rows 29 and 83 are waived by reading
   the RTL, rows 49 and 95 are proved equivalent on the synthesized view at
-  narrow parameters only, and rows 3 and 33 are caught by the width check
-  of `lint-narrow` alone.
+  narrow parameters only, and row 33 is caught by the width check of
+  `lint-narrow` alone.
+- Five rows of the MSM units (104, 107, 122, 127 and 130) are not killed
+  and are listed with their reasons in `mutants/unresolved.csv`. They
+  change nothing that a bench can see, and no proof was tried for them.
+  The MSM control units (CSR, queue, controller and top level) have no
+  rows yet, because they have no bench of their own and
+  `test-msm-segments-check` fails.
 - CI aims at half an hour, because it runs coverage, the proofs and the
   deliberate test bugs beside lint, the tests and the design rule check.
   `.ci/run` took 18 to 23 minutes in a clean clone on 8 cores, which is
