@@ -625,3 +625,185 @@ Not tested
   whose results are undefined.
 - The adder utilization target at N = 2^16, which ``make test-msm-perf``
   does not run.
+
+Performance and full-width runs
+-------------------------------
+
+The performance runs measure the two ratios of the Performance section of
+the specification on a build of ``FIELD_W`` 64 on the test curve with
+``SCALAR_MODULUS`` r and the default windows (c 10, K 4, S 16), which that
+section allows because every latency inside the block is the same at every
+``FIELD_W``. The memory answers reads and writes after 150 cycles, holds
+each ready and each response low on a random 20% of cycles, and reorders
+read data across IDs (``config 150 150 20 1 SEED``). Scalars are random
+below r and points are random points of the curve. Every run checks the
+result against the model and ``PERF_ACC_ADDS`` against the model's count,
+and shows the job's cycles, from its descriptor fetch request to its status
+write response, and the counters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Case
+     - N
+     - Build
+   * - ``make test-msm-perf``
+     - ``perf/perf_n4096``
+     - 4,096
+     - default windows, r
+   * - ``make test-msm-perf``
+     - ``perf/perf_n2048_small_windows``
+     - 2,048
+     - c 4, K 2, S 2, ``SCALAR_MODULUS`` ``0xfff1``
+   * - ``make test-msm-perf-4096``
+     - ``perf_long/perf_4096_r``
+     - 4,096
+     - default windows, r
+   * - ``make test-msm-perf-2p16``
+     - ``perf_long/perf_2p16_r``
+     - 65,536
+     - default windows, r
+
+The targets of ``dv/msm/perf/perf.mk`` run one case each from
+``dv/msm/tests/cases/perf_long`` and are not part of CI.
+``make test-msm-perf-2p16`` compares the adder utilization in the log with
+the target of at least 85% and fails when it is lower or missing.
+
+Results
+~~~~~~~
+
+Each figure below is from one run of the named target on the RTL of this
+revision, with the simulator on one thread. Utilization is ``PERF_ADDS`` /
+``PERF_CYCLES`` and the issue rate is ``PERF_ACC_ADDS`` /
+``PERF_ACC_CYCLES``. Job cycles and ``PERF_CYCLES`` differ by the few
+cycles between the status write response and the end of ``STATUS.BUSY``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+     - Job cycles
+     - ``PERF_CYCLES``
+     - ``PERF_ADDS``
+     - ``PERF_ACC_ADDS``
+     - ``PERF_ACC_CYCLES``
+     - ``PERF_RETRIES``
+     - Utilization
+     - Issue rate
+     - Wall time
+   * - ``perf_n4096``
+     - pass, DONE
+     - 194,043
+     - 194,047
+     - 134,583
+     - 106,331
+     - 124,826
+     - 6,877
+     - 69.4%
+     - 85.2%
+     - 53 s
+   * - ``perf_n2048_small_windows``
+     - pass, DONE
+     - 152,189
+     - 152,192
+     - 8,673
+     - 8,537
+     - 146,948
+     - 6,178
+     - 5.7%
+     - 5.8%
+     - 39 s
+   * - ``perf_4096_r``
+     - pass, DONE
+     - 194,778
+     - 194,781
+     - 134,597
+     - 106,345
+     - 125,559
+     - 6,911
+     - 69.1%
+     - 84.7%
+     - 56 s
+   * - ``perf_2p16_r``
+     - not finished
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+
+Where the cycles go
+~~~~~~~~~~~~~~~~~~~
+
+At N = 4,096, 69,221 cycles of ``perf_n4096`` (36% of the job) lie
+outside accumulation (``PERF_CYCLES`` - ``PERF_ACC_CYCLES``), and the
+28,252 additions of reduction and combination (``PERF_ADDS`` -
+``PERF_ACC_ADDS``) issue in them. This agrees with the reducer's own
+figures in the MSM engine architecture (six passes of 6,309 cycles, a last
+pass of 5,225 and a combination of 25,669, which add up to 68,748), and it
+does not depend on N. Of the 124,826 accumulation cycles, 18,495 (15%)
+issue nothing. At this N, reduction and combination lose the most cycles,
+then accumulation.
+
+The last pass holds windows 24 and 25 only, so each of its points gives
+two accumulations for the same 2.5 beats of memory, and one of its windows
+has the 29 buckets of the top window. At the loader's release rate from a
+reordering memory in the MSM engine architecture (0.266 points a cycle),
+memory feeds that pass at most about 0.53 accumulations a cycle. At N = 2^16 the
+fixed cost of reduction and combination falls to a few percent of the job,
+and the idle accumulation cycles, most of them in the last pass, decide
+whether the target is met.
+
+``perf_2p16_r`` has not run to its end on the RTL of this revision, so the
+utilization target of at least 85% at N = 2^16 is neither met nor missed
+here. It stays open until ``make test-msm-perf-2p16`` has run.
+
+The small-window case has c 4 and K 2, so a pass has 16 buckets, and
+accumulations into one bucket are at least ``PADD_LATENCY`` + 4 cycles
+apart (93 cycles). That bounds its issue rate to 16 / 93 (17%). The run
+reaches 5.8%, a third of that bound, with 6,178 of its 8,537
+accumulations retried. No target applies to this build.
+
+Full-width runs
+~~~~~~~~~~~~~~~
+
+``make test-msm-top-384`` runs the cases of ``dv/msm/tests/cases/w384``
+on the default build at ``FIELD_W`` 384.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Jobs (N)
+     - Read and write latency, stalls
+   * - ``bls_n1``, ``bls_n17``
+     - 1, 17
+     - 20 and 10 cycles, none
+   * - ``bls_n300``
+     - 300
+     - 150 and 150 cycles, 20%
+   * - ``bls_infinity``
+     - 5, 20
+     - 20 and 10 cycles, none
+   * - ``bls_negated_pairs``
+     - 16
+     - 20 and 10 cycles, none
+   * - ``bls_non_canonical``
+     - 20, 2
+     - 20 and 10 cycles, none
+   * - ``bls_read_error``
+     - 40, 3
+     - 100 and 20 cycles, none
+
+No run of this target has completed, so it has no figures here. A run
+with one case at a time began with ``bls_n300``, which had used 47 minutes
+of CPU time without a result when it was stopped, and the other six cases
+were not started. Every job at the default windows runs seven passes of
+reduction and the combination when it ends with DONE, about 69,000 cycles
+whatever its N, so each full-width job costs at least that many cycles.
