@@ -727,16 +727,16 @@ cycles between the status write response and the end of ``STATUS.BUSY``.
      - 84.7%
      - 56 s
    * - ``perf_2p16_r``
-     - not finished
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - pass, DONE
+     - 2,014,208
+     - 2,014,211
+     - 1,729,439
+     - 1,701,187
+     - 1,944,991
+     - 111,096
+     - 85.9%
+     - 87.5%
+     - 354 s
 
 Where the cycles go
 ~~~~~~~~~~~~~~~~~~~
@@ -755,14 +755,19 @@ The last pass holds windows 24 and 25 only, so each of its points gives
 two accumulations for the same 2.5 beats of memory, and one of its windows
 has the 29 buckets of the top window. At the loader's release rate from a
 reordering memory in the MSM engine architecture (0.266 points a cycle),
-memory feeds that pass at most about 0.53 accumulations a cycle. At N = 2^16 the
-fixed cost of reduction and combination falls to a few percent of the job,
-and the idle accumulation cycles, most of them in the last pass, decide
-whether the target is met.
+memory feeds that pass at most about 0.53 accumulations a cycle. At
+N = 2^16 the fixed cost of reduction and combination falls to a few
+percent of the job, and the idle accumulation cycles decide whether the
+target is met.
 
-``perf_2p16_r`` has not run to its end on the RTL of this revision, so the
-utilization target of at least 85% at N = 2^16 is neither met nor missed
-here. It stays open until ``make test-msm-perf-2p16`` has run.
+``make test-msm-perf-2p16`` measures an adder utilization of 85.9% at
+N = 2^16, which meets the target of at least 85% by 0.9 points. The
+69,220 cycles outside accumulation are the same as at N = 4,096 and take
+3.4% of the job. The 243,804 accumulation cycles that issue nothing take
+12.1%, so at this N accumulation loses the most. At the loader's rate the
+last pass needs at least 246,000 cycles for its 2^16 points, against about
+130,000 accumulations, so about 115,000 or more of the idle cycles lie in
+that pass.
 
 The small-window case has c 4 and K 2, so a pass has 16 buckets, and
 accumulations into one bucket are at least ``PADD_LATENCY`` + 4 cycles
