@@ -806,9 +806,79 @@ on the default build at ``FIELD_W`` 384.
      - 40, 3
      - 100 and 20 cycles, none
 
-No run of this target has completed, so it has no figures here. A run
-with one case at a time began with ``bls_n300``, which had used 47 minutes
-of CPU time without a result when it was stopped, and the other six cases
-were not started. Every job at the default windows runs seven passes of
-reduction and the combination when it ends with DONE, about 69,000 cycles
-whatever its N, so each full-width job costs at least that many cycles.
+The cases below ran on the RTL of this revision with ``make
+test-msm-top-384``, each passing every check. The counters cover every
+job of the case (two for ``bls_infinity``, one for the others), and the
+cases show no job cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+     - ``PERF_CYCLES``
+     - ``PERF_ADDS``
+     - ``PERF_ACC_ADDS``
+     - ``PERF_ACC_CYCLES``
+     - ``PERF_RETRIES``
+     - Utilization
+     - Issue rate
+     - Wall time
+   * - ``bls_n1``
+     - pass, DONE
+     - 69,759
+     - 28,278
+     - 26
+     - 950
+     - 0
+     - 40.5%
+     - 2.7%
+     - 132 s
+   * - ``bls_n17``
+     - pass, DONE
+     - 70,423
+     - 28,638
+     - 386
+     - 1,614
+     - 8
+     - 40.7%
+     - 23.9%
+     - 157 s
+   * - ``bls_negated_pairs``
+     - pass, DONE
+     - 71,114
+     - 28,668
+     - 416
+     - 2,305
+     - 210
+     - 40.3%
+     - 18.0%
+     - 168 s
+   * - ``bls_n300``
+     - pass, DONE
+     - 82,629
+     - 36,035
+     - 7,783
+     - 13,407
+     - 505
+     - 43.6%
+     - 58.1%
+     - 170 s
+   * - ``bls_infinity``
+     - pass, DONE twice
+     - 139,807
+     - 56,920
+     - 416
+     - 2,189
+     - 9
+     - 40.7%
+     - 19.0%
+     - 263 s
+
+A job of one point takes 69,759 cycles at ``FIELD_W`` 384, close to the
+69,220 cycles outside accumulation of every job at ``FIELD_W`` 64, as the
+Performance section of the specification expects.
+``bls_read_error`` (73 checks, 162 s) and ``bls_non_canonical`` (158 s)
+passed as well and show no counters. All seven cases of the target passed,
+in two runs of the target with ``MSM_TOP_CASES`` naming three and four of
+them.
