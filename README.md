@@ -1,7 +1,15 @@
 # Bandoneon-NTT
 
-Bandoneon-NTT is a number-theoretic transform engine over the BLS12-381
-scalar field for a proving ASIC. Software queues job descriptors in a ring
+Bandoneon-NTT holds two blocks of a proving ASIC, both for ASAP7 at
+320 MHz. The NTT engine, at release 1.0, computes number-theoretic
+transforms over the BLS12-381 scalar field. The MSM engine, still in
+progress, computes multi-scalar multiplications on the BLS12-381 G1 curve
+and is described under [MSM engine](#msm-engine). The two blocks share the
+Montgomery multiplier, the RAM wrapper, the bus models and the form of
+their registers, descriptor rings and status words.
+
+The NTT engine is a number-theoretic transform engine over the BLS12-381
+scalar field. Software queues job descriptors in a ring
 in memory. The engine fetches them over its AXI4 master, transforms the
 data in an on-chip scratchpad with up to four butterfly lanes, each built
 around a fully pipelined 256-bit Montgomery multiplier, and writes the
@@ -9,10 +17,10 @@ result and a status word back to memory. Transforms larger than the
 scratchpad run as four-step transforms through memory. The target is ASAP7
 at 320 MHz.
 
-This is release 1.0. Every feature below is in the RTL and tested at the
-top level, the figures of the measured results were taken on the release
-RTL unless a row says otherwise, and the checks that are not met are listed
-under known issues.
+The NTT engine is at release 1.0. Every feature below is in the RTL and
+tested at the top level, the figures of the measured results were taken
+on the release RTL unless a row says otherwise, and the checks that are
+not met are listed under known issues.
 
 ```
          APB                                AXI4 master, 512 bits
@@ -40,7 +48,7 @@ under known issues.
                               +------------+
 ```
 
-## Features
+## NTT engine features
 
 - Forward, inverse, coset and pointwise jobs from 2 points up to
   2^LOG_ONCHIP points resident in the scratchpad, natural or bit-reversed
@@ -82,6 +90,84 @@ in [doc/design_review.rst](doc/design_review.rst), the test plan in
 [doc/formal.rst](doc/formal.rst). Software uses the register header
 `sw/bnt_regs.h`.
 
+## MSM engine
+
+The MSM engine (`bnt_msm_top`) computes S = s_0 P_0 + ... + s_(N-1)
+P_(N-1) on the BLS12-381 G1 curve with Pippenger's bucket method. It has
+the NTT engine's ports, and the same kind of descriptor ring, status word
+and interrupt. A job runs in passes of `WINDOWS_PER_PASS` windows. Each
+pass streams every scalar and point from memory through the loader, which
+checks them, and the recoder, which turns each scalar into signed digits,
+and the scheduler issues one bucket accumulation a cycle into a fully
+pipelined complete point adder, with at most one addition in flight per
+bucket. After each pass the reducer turns the buckets into window results
+by segmented running sums, and after the last pass it combines them by
+doubling. The result and then the status word are written to memory.
+
+The engine is in progress. It runs jobs end to end, passes its top-level
+cases and meets its utilization target, but it has not been laid out or
+synthesized whole, and its coverage and proofs are not yet in CI (see known
+issues).
+
+```
+        APB                             AXI4 master, 512 bits
+         |                      AR, R |                    | AW, W, B
+   +-----v-----+  +-----------+   +---v--------------------v--+
+   |  msm_csr  |<>| msm_queue |<->|          msm_dma          |
+   +-----+-----+  +-----+-----+   +---+--------------------^--+
+         |              | jobs        | chunk beats        | result
+       o_irq      +-----v-----+   +---v--------+           |
+                  | msm_ctrl  |-->| msm_loader |           |
+                  | passes,   |   | 8 slots,   |           |
+                  | errors    |   | checks     |           |
+                  +--+-----+--+   +---+--------+           |
+                     |     |          | points, scalars    |
+                     |     |      +---v---------+          |
+                     |     |      | msm_recoder |          |
+                     |     |      +---+---------+          |
+                     |     |          | digits             |
+                     |     |      +---v---------+   +-------------+
+                     |     +----->| msm_sched   |<->| msm_buckets |
+                     |            | busy, retry |   | K x M points|
+                     |            +---+-----^---+   +------^------+
+                     |                |     |              |
+               +-----v-------+    +---v-----+---+          |
+               | msm_reduce  |<-->| msm_padd    |          |
+               | running sums|    | 12 mont_mul |          |
+               | combination |----+-------------+----------+
+               +-------------+
+```
+
+- Complete projective addition for a = 0 curves (Renes, Costello and
+  Batina, Algorithm 7) on twelve Montgomery multipliers in two levels of
+  six, one addition a cycle at a fixed latency of 89 cycles. P + P,
+  P + (-P) and the identity need no special case.
+- Montgomery multiplier extended to 384 bits: Karatsuba 384, 192, 96 and
+  48 bits, CSD constant products with 120 and 111 rows, one product a cycle
+  at a latency of 40 cycles. The NTT engine's build keeps its latency of 34.
+- Signed-digit recoding with digits from -(2^(c-1) - 1) to 2^(c-1), so a
+  window has 2^(c-1) buckets and a negative digit adds -P.
+- Bucket RAM of K x M points through the RAM wrapper, with an empty bitmap
+  so that a pass starts without clearing the RAM. A busy bitmap and a retry
+  queue keep one accumulation in flight per bucket, and a colliding item is
+  queued in the same cycle as the queue's head issues.
+- Segmented running sums with a second level over the segments, and Horner
+  combination of the window results.
+- Chunks of 16 points and scalars read on a pool of 31 read IDs, split at
+  4 KiB, returned out of order and released in index order. Every point and
+  scalar is checked, and the lowest offending index is reported.
+- Parameters: `FIELD_W` and `MODULUS` (tested at 64 bits on a test curve
+  and at 384 bits on BLS12-381), `CURVE_B`, `SCALAR_MODULUS`, `WINDOW_BITS`
+  (4 to 12), `WINDOWS_PER_PASS` (1 to 4) and `REDUCE_SEGMENTS` (1 to 32,
+  at most 2^(`WINDOW_BITS`-1), checked at elaboration).
+
+The interface is specified in [doc/msm_interface.rst](doc/msm_interface.rst),
+the units in [doc/msm_architecture.rst](doc/msm_architecture.rst) and the
+test plan in [doc/msm_test_plan.rst](doc/msm_test_plan.rst). The review
+findings are in the MSM section of
+[doc/design_review.rst](doc/design_review.rst). Software uses the register
+header `sw/bnt_msm_regs.h`.
+
 ## Building and testing
 
 ```
@@ -98,9 +184,9 @@ first. The tools behind each target, with their versions, are listed in
 
 | Target | What it runs |
 |---|---|
-| `lint` | Verilator `-Wall` and slang, each waiver with its reason in `dv/lint`, the register header, and the RTL's formatting against Verible with the options in `dv/lint/verible_format.flags` (`make format` applies them) |
-| `elab` | design rule check of the whole design in synthesis |
-| `test` | model self-checks, unit testbenches (the address generator also with the RAMs in the register-file macro models, `test-agen-macros`, and the macro models alone, `test-macros`), top-level cases except `RELEASE_CASES` (the `macros_*` cases with the macro models) |
+| `lint` | Verilator `-Wall` and slang, each waiver with its reason in `dv/lint` or beside the unit's make include, the register headers, and the RTL's formatting against Verible with the options in `dv/lint/verible_format.flags` (`make format` applies them); for the MSM engine the top level at the narrow build and each unit at 384 bits under Verilator, and the top level at both builds under slang |
+| `elab` | design rule check of the whole design in synthesis, for the NTT engine and for the MSM engine at its default and narrow builds and unit by unit |
+| `test` | model self-checks, unit testbenches (the address generator also with the RAMs in the register-file macro models, `test-agen-macros`, and the macro models alone, `test-macros`), top-level cases except `RELEASE_CASES` (the `macros_*` cases with the macro models); for the MSM engine the model's tests, the unit benches of the multiplier at 384 and 64 bits, the point adder, the DMA and loader, the recoder, the scheduler and the reducer, and the top-level cases of `dv/msm/tests/cases` at `FIELD_W` 64 (`test-msm-top`) |
 | `test-verilator` | a subset of the top-level cases under Verilator, on the coverage builds |
 | `coverage` | line and branch coverage under Verilator, and the test plan's cover points |
 | `formal` | SymbiYosys proofs except `seq.owners` |
@@ -120,6 +206,10 @@ and their figures are recorded below.
 | `gls` | the cases of `dv/tests/cases/gls` on the routed netlist of the reduced top level, from X and without delays, with the control outputs checked for X at every exit from reset |
 | `gls-synth` | the same cases on the synthesized netlist of the reduced top level |
 | `mutants-seek` | the narrowest bench or case that kills each row drawn without a test |
+| `synth-mul-384` | synthesis and timing of the multiplier at 384 bits, slow corner, 320 MHz |
+| `synth-msm-padd` | synthesis and timing of the point adder's logic outside its multipliers at 384 bits |
+| `test-msm-top-384` | the MSM engine's top-level cases at 384 bits on BLS12-381 (`dv/msm/tests/cases/w384`) |
+| `test-msm-perf`, `test-msm-perf-4096`, `test-msm-perf-2p16` | MSM jobs of 2,048 to 65,536 points with 150-cycle reads and 20% ready stalls, with the performance counters; `test-msm-perf-2p16` fails when the adder utilization is below 85% |
 
 The long runs fill their sources from a seed in the testbench, so no script
 holds the vectors. Sampled outputs are compared with direct evaluation of
@@ -187,7 +277,11 @@ butterflies only, (`PERF_LANE_OPS` - `PERF_SCALE_OPS`) over 4 x
 1.0 and not run again on it, because they take hours. The release RTL
 differs from that RTL by the first error reporting, the carry-select adds
 of the multiplier, the resets of control registers, the splits of four
-modules and the twiddle index mask of one-lane builds.
+modules and the twiddle index mask of one-lane builds. Rows marked (m)
+were measured on the release RTL before the multiplier was extended to
+384 bits. That change forms each Karatsuba leaf operand as one sum of
+operand digits and pads the 256-bit build to its unchanged latency of 34
+cycles. The rows without a mark were measured after it.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
@@ -195,38 +289,58 @@ modules and the twiddle index mask of one-lane builds.
 | one 2^12-point forward job alone, doorbell to status write, 4 lanes | 13,338 cycles | none (see known issues) | `make test`, case `perf_l4_o12` |
 | period of back-to-back 2^12-point forward jobs, 2 lanes | 12,328 cycles | none | `make test`, case `perf_l2_o12` |
 | 2^20-point forward four-step job alone, 4 lanes, `LOG_ONCHIP` 12, `FIELD_W` 32 | 2,923,471 cycles, lane utilization 98.6%, butterflies only 89.7% | at least 85% | `make test`, case `fs_perf_2p20` |
-| the same job at `FIELD_W` 256 | 2,923,586 cycles, lane utilization 98.6%, butterflies only 89.7% | at least 85% | `make test-long-2p20-w256` |
-| 2^20-point inverse coset four-step job alone, `FIELD_W` 32 | 3,187,544 cycles, lane utilization 98.7%, butterflies only 82.2% | none | `make test-long-2p20-coset-perf` |
-| three-pass jobs at `LOG_ONCHIP` 11 and 12, `FIELD_W` 32 | 5 passed, 0 failed; 2^20 points: 3.8 to 5.0 million cycles a job, 2^22 points: 16.5 million (coset) and 20.0 million (natural layout) | none | `make test-long-3pass` |
-| 2^16-point inverse coset job in natural layout and its round trip, `FIELD_W` 64 | 424,553 and 424,530 cycles, passed | none | `make test-long-2p16-coset-l0-w64` |
-| 2^21-point inverse coset job, then a forward coset round trip in place, `FIELD_W` 32 | 6,625,829 and 6,622,440 cycles, DONE, sampled outputs equal to direct evaluation, the round trip returns the input | none | `make test-long-2p21-coset` |
-| 2^24-point forward four-step job after an N=2 job, `FIELD_W` 64 | 63,838,018 cycles, DONE, six sampled outputs equal to direct evaluation | none | `make test-long-2p24-w64` |
-| 2^24-point inverse coset job in natural layout, `FIELD_W` 64 | 86,378,426 cycles, DONE, all 2^24 outputs equal to the independent inverse transform, six sampled outputs equal to direct evaluation | none | `make test-long-2p24-coset-l0-w64-inverse` |
-| 2^24-point forward coset job in natural layout in place, on the independent inverse transform of the seeded source, `FIELD_W` 64 | 86,371,210 cycles, DONE, the round trip returns all 2^24 elements of the seeded source | none | `make test-long-2p24-coset-l0-w64-forward` |
+| the same job at `FIELD_W` 256 (m) | 2,923,586 cycles, lane utilization 98.6%, butterflies only 89.7% | at least 85% | `make test-long-2p20-w256` |
+| 2^20-point inverse coset four-step job alone, `FIELD_W` 32 (m) | 3,187,544 cycles, lane utilization 98.7%, butterflies only 82.2% | none | `make test-long-2p20-coset-perf` |
+| three-pass jobs at `LOG_ONCHIP` 11 and 12, `FIELD_W` 32 (m) | 5 passed, 0 failed; 2^20 points: 3.8 to 5.0 million cycles a job, 2^22 points: 16.5 million (coset) and 20.0 million (natural layout) | none | `make test-long-3pass` |
+| 2^16-point inverse coset job in natural layout and its round trip, `FIELD_W` 64 (m) | 424,553 and 424,530 cycles, passed | none | `make test-long-2p16-coset-l0-w64` |
+| 2^21-point inverse coset job, then a forward coset round trip in place, `FIELD_W` 32 (m) | 6,625,829 and 6,622,440 cycles, DONE, sampled outputs equal to direct evaluation, the round trip returns the input | none | `make test-long-2p21-coset` |
+| 2^24-point forward four-step job after an N=2 job, `FIELD_W` 64 (m) | 63,838,018 cycles, DONE, six sampled outputs equal to direct evaluation | none | `make test-long-2p24-w64` |
+| 2^24-point inverse coset job in natural layout, `FIELD_W` 64 (m) | 86,378,426 cycles, DONE, all 2^24 outputs equal to the independent inverse transform, six sampled outputs equal to direct evaluation | none | `make test-long-2p24-coset-l0-w64-inverse` |
+| 2^24-point forward coset job in natural layout in place, on the independent inverse transform of the seeded source, `FIELD_W` 64 (m) | 86,371,210 cycles, DONE, the round trip returns all 2^24 elements of the seeded source | none | `make test-long-2p24-coset-l0-w64-forward` |
 | 2^24-point forward job at `FIELD_W` 256 (p) | stopped at 41 million of about 128 million cycles, after the N=2 job passed | none | `make test-long-2p24` |
 | bit-reversal pass, `LOG_ONCHIP` 12, 2^14 elements, write responses after 150 cycles | 5,032 cycles per 2^12 elements (5,517 with 20% ready stalls) | none | `make test-reversal` (`test-reversal-rate`) |
 | twiddle stage tables of a 2^12-point job | 4,352 cycles | fits under the compute of the previous job | `make test-twiddle` |
 | factor table of one column batch, `LOG_ONCHIP` 12, with or without coset | 4,269 cycles | under the 4,608 cycles of the batch's stages at 4 lanes | `make test-twiddle` |
 | multiplier latency | 34 cycles | at most 36 | `make test-mul` |
-| multiplier, 256 bits, slow corner, 3,125 ps | worst setup slack +673.6 ps, 228,998 cells, 35,622 um^2 | no negative slack | `make synth-mul` |
-| lane, 256 bits, slow corner, 3,125 ps | worst setup slack +777.0 ps, 293,401 cells, 46,024 um^2 | no negative slack | `make synth-lane` |
-| full design, 4 lanes, 2^12 scratchpad, slow corner, 3,125 ps | worst setup slack +135.6 ps, total negative slack 0, 1,555,856 cells, 383,664 um^2 | no negative slack | `make synth` |
-| multiplier, routed | setup +1,217.6 ps, hold +3.5 ps, 251,768 cells, 71,103 um^2 core at 53.1%, no router violation, every net routed | no negative setup or hold slack, no router violation | `make pnr` |
-| lane, routed | setup +1,185.2 ps, hold +2.4 ps, 327,946 cells, 91,969 um^2 core at 53.6%, no router violation, every net routed | as above | `make pnr` |
-| twiddle unit, routed | setup +821.6 ps, hold +7.9 ps, 316,162 cells (296,715 before the hold margin), 133,353 um^2 core at 39.6%, no router violation, every net routed | as above | `make pnr-bnt_twiddle` |
+| multiplier, 256 bits, slow corner, 3,125 ps | worst setup slack +671.6 ps, 232,640 cells, 36,450.3 um^2 | no negative slack | `make synth-mul` |
+| lane, 256 bits, slow corner, 3,125 ps (m) | worst setup slack +777.0 ps, 293,401 cells, 46,024 um^2 | no negative slack | `make synth-lane` |
+| full design, 4 lanes, 2^12 scratchpad, slow corner, 3,125 ps (m) | worst setup slack +135.6 ps, total negative slack 0, 1,555,856 cells, 383,664 um^2 | no negative slack | `make synth` |
+| multiplier, routed (m) | setup +1,217.6 ps, hold +3.5 ps, 251,768 cells, 71,103 um^2 core at 53.1%, no router violation, every net routed | no negative setup or hold slack, no router violation | `make pnr` |
+| lane, routed (m) | setup +1,185.2 ps, hold +2.4 ps, 327,946 cells, 91,969 um^2 core at 53.6%, no router violation, every net routed | as above | `make pnr` |
+| twiddle unit, routed | setup +767.8 ps, hold +8.0 ps, 318,658 cells, 135,332 um^2 core, no router violation, every net routed | as above | `make pnr-bnt_twiddle` |
 | read DMA, routed | setup +870.5 ps, hold +14.7 ps, 17,644 cells, no router violation, every net routed | as above | `make pnr` |
 | write DMA, routed | setup +857.8 ps, hold +10.7 ps, 18,751 cells, no router violation, every net routed | as above | `make pnr` |
-| reduced top level, routed | setup +318.1 ps, hold +15.1 ps, 200,959 cells, 109,074 um^2 core at 33.7%, no router violation, every net routed | as above | `make pnr-bnt_top` |
-| equivalence of routed netlists with their RTL | 6 of 6 blocks proved: multiplier (133 s), lane (158 s), twiddle unit (746 s), read DMA (6 s), write DMA (6 s), reduced top level (205 s, unknown RTL values as don't care) | every block proved | `make equiv`, for the twiddle unit and the reduced top level `make equiv-bnt_twiddle` and `make equiv-bnt_top` |
+| reduced top level, routed | setup +298.8 ps, hold +13.5 ps, 204,611 cells, 112,525 um^2 core, no router violation, every net routed | as above | `make pnr-bnt_top` |
+| equivalence of routed netlists with their RTL | 6 of 6 blocks proved: multiplier (133 s) (m), lane (158 s) (m), twiddle unit (485 s), read DMA (6 s), write DMA (6 s), reduced top level (328 s, unknown RTL values as don't care) | every block proved | `make equiv`, for the twiddle unit and the reduced top level `make equiv-bnt_twiddle` and `make equiv-bnt_top` |
 | gate-level cases, routed reduced top level, from X | 4 passed, 0 failed | all pass | `make gls` |
 | gate-level cases, synthesized reduced top level, from X | 4 passed, 0 failed | all pass | `make gls-synth` |
 | line and branch coverage of `rtl/` | 99.4% lines (2,574 of 2,590), 98.7% branches (1,102 of 1,116) | at least 90% | `make coverage` |
-| top-level cases | 147 passed, 0 failed in `make test`; 7 passed, 0 failed in `make test-release` | all pass | `make test`, `make test-release` |
+| top-level cases | 147 passed, 0 failed in `make test`; 7 passed, 0 failed in `make test-release` (m) | all pass | `make test`, `make test-release` |
 | deliberate test bugs (84 rows of `mutants/table.csv`, 1 of `mutants/directed.csv`) | 79 killed (the directed row among them), 2 proved equivalent, 2 survived and waived, 2 unresolved and listed in `mutants/unresolved.csv` (rows 62 and 64, whose proofs are not decided) | every row killed or proved equivalent, at most two waived | `make mutants` |
 | deliberate test bugs of the MSM units (rows 104 to 136 of `mutants/table.csv`, without row 131, which does not build) | 27 killed by the unit benches, 5 unresolved and listed in `mutants/unresolved.csv`, 136 s with two jobs (349 s of CPU) | every row killed or proved equivalent | `mutants/mutants.py run --ids` on those rows |
 | proofs | 14 passed: 9 unbounded (the FIFO at depths 3, 4 and 16, six parts of the multiplier), 5 bounded at depths 8 to 36 | every proof passes | `make formal` |
-| sequencer proof in slot order (`seq.owners`) | passed, bounded at depth 20, 814 s | passes | `make formal-long` |
+| sequencer proof in slot order (`seq.owners`) (m) | passed, bounded at depth 20, 814 s | passes | `make formal-long` |
 | time of `.ci/run` in a clean clone with an empty `HOME`, 8 cores | 18 min 26 s, with one long run in the simulator beside it | about half an hour | `.ci/run` |
+
+The MSM engine's figures below were measured on the RTL of this tree.
+Adder utilization is `PERF_ADDS` over `PERF_CYCLES` of a job alone, and the
+accumulation issue rate `PERF_ACC_ADDS` over `PERF_ACC_CYCLES`. The
+performance runs use a build of `FIELD_W` 64 on the test curve with
+`SCALAR_MODULUS` r and the default windows (`WINDOW_BITS` 10,
+`WINDOWS_PER_PASS` 4, `REDUCE_SEGMENTS` 16), which runs cycle for cycle like
+the 384-bit build.
+
+| Figure | Result | Target | Measured by |
+|---|---|---|---|
+| MSM job of 2^16 random points, 150-cycle reads, 20% ready stalls | 2,014,208 cycles, adder utilization 85.9% (1,729,439 additions), accumulation issue rate 87.5% (1,701,187 accumulations in 1,944,991 cycles) | at least 85% adder utilization | `make test-msm-perf-2p16` |
+| MSM job of 4,096 random points, the same memory | 194,778 cycles, accumulation issue rate 84.7%, adder utilization 69.1% | none | `make test-msm-perf-4096` |
+| reduction of one pass of four windows, default windows | 6,309 cycles; combination of the 26 window results 25,669 cycles | none | `make test-msm-reduce-c10k4s16r` |
+| point adder | one addition a cycle, latency 89 cycles, results equal to the model (2,133 sums at 64 bits, 433 at 384 bits, 75 of them also against py_ecc) | one a cycle, at most 120 cycles | `make test-msm-padd` |
+| point adder logic outside its multipliers, 384 bits, slow corner, 3,125 ps | worst setup slack +27.95 ps, 227,072 cells, 32,091 um^2 | no negative slack | `make synth-msm-padd` |
+| multiplier at 384 bits | latency 40 cycles (39 of logic), 3,115 products correct | at most 40 cycles | `make test-mul` (`test-mul-384`) |
+| multiplier, 384 bits, slow corner, 3,125 ps | worst setup slack +794.9 ps, 497,016 cells, 77,719.7 um^2 | no negative slack | `make synth-mul-384` |
+| MSM top-level cases at `FIELD_W` 64 | 59 passed, 0 failed | all pass | `make test-msm-top` |
+| MSM top-level cases at 384 bits on BLS12-381 | 7 passed, 0 failed, run as two calls of the target with `MSM_TOP_CASES` | all pass | `make test-msm-top-384` |
 
 Synthesis slacks are by ideal clocks, before any repair, as the synthesis
 script reports them. Layout slacks are after routing and extraction. The
@@ -308,8 +422,8 @@ long runs with their wall times in the test plan as well.
   and are listed with their reasons in `mutants/unresolved.csv`. They
   change nothing that a bench can see, and no proof was tried for them.
   The MSM control units (CSR, queue, controller and top level) have no
-  rows yet, because they have no bench of their own and
-  `test-msm-segments-check` fails.
+  rows yet, because they have no bench of their own and their share was
+  not drawn.
 - CI aims at half an hour, because it runs coverage, the proofs and the
   deliberate test bugs beside lint, the tests and the design rule check.
   `.ci/run` took 18 to 23 minutes in a clean clone on 8 cores, which is
@@ -317,6 +431,39 @@ long runs with their wall times in the test plan as well.
   minutes or more would miss it. Its longest parts are the model's
   self-checks, the coverage builds under Verilator, which get a quarter of
   the cores, and the three-pass cases at `LOG_ONCHIP` 10.
+- The MSM engine is in progress. It has not been laid out, and its
+  full-width top level has not been synthesized. Synthesis covers the
+  multiplier at 384 bits (`make synth-mul-384`) and the adder's logic
+  outside its multipliers (`make synth-msm-padd`). The scheduler, reducer,
+  bucket RAM, loader, DMA and recoder met 320 MHz in synthesis runs made by
+  hand, which no make target repeats.
+- The MSM engine has no line or branch coverage, no proofs and no cover
+  points yet, and its units are not in `make coverage` or `make formal`.
+- Verilator runs out of memory on the MSM top level and on the whole
+  adder at 384 bits (a run was stopped by the kernel, another stopped at
+  over 9 GB). The full-width top level is linted by slang, and Verilator
+  lints the top level at the narrow build and each unit at 384 bits.
+- The top window of a 255-bit scalar at `WINDOW_BITS` 10 holds 5 bits, so
+  it has 29 buckets, and the last pass accumulates it with one other
+  window. With one addition in flight per bucket, that pass issues an
+  addition in 42% of its cycles, against 96% for the other passes (129,861
+  in 306,204 cycles, and about 261,900 in 273,100 cycles a pass, counted by
+  a probe bound into the run of `make test-msm-perf-2p16`, which is not in
+  the repository). Grouping the windows so that the
+  top window shares a pass with three others would hide it. The 2^16-point
+  job still meets its utilization target, at 85.9%.
+- The loader releases 0.26 to 0.30 points a cycle with 150-cycle reads and
+  20% ready stalls, just above the 0.25 that four windows a pass need, and
+  the last pass of two windows is bound by it.
+- The MSM engine's Verilator runs of the adder bench (a 27-minute build)
+  and of five top-level cases (`make test-msm-top-verilator`, a 30-minute
+  build) are outside CI, and so is `make test-msm-top-384`, which takes
+  about 1,100 s of processor time.
+- `rtl/msm/bnt_msm_reduce_chains.sv` holds 625 lines of logic, above the
+  600-line guide.
+- The multiplier's 384-bit constants are checked by simulation only, not by
+  a proof, and the Makefile repeats the MSM multiplier latency of 40 cycles
+  beside the package constant.
 - The simulator runs `bnt_top` in two states, so an unknown read from a
   register-file macro model shows as a defined value in the top-level and
   address generator runs. Such a read is caught by the RAM wrapper's
