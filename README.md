@@ -314,13 +314,13 @@ cycles. The rows without a mark were measured after it.
 | equivalence of routed netlists with their RTL | 6 of 6 blocks proved: multiplier (133 s) (m), lane (158 s) (m), twiddle unit (485 s), read DMA (6 s), write DMA (6 s), reduced top level (328 s, unknown RTL values as don't care) | every block proved | `make equiv`, for the twiddle unit and the reduced top level `make equiv-bnt_twiddle` and `make equiv-bnt_top` |
 | gate-level cases, routed reduced top level, from X | 4 passed, 0 failed | all pass | `make gls` |
 | gate-level cases, synthesized reduced top level, from X | 4 passed, 0 failed | all pass | `make gls-synth` |
-| line and branch coverage of `rtl/` | 99.4% lines (2,574 of 2,590), 98.7% branches (1,102 of 1,116) | at least 90% | `make coverage` |
+| line and branch coverage of the NTT engine's RTL | 98.8% lines (2,574 of 2,605), 98.6% branches (1,102 of 1,118); the MSM engine is not measured | at least 90% | `make coverage` |
 | top-level cases | 147 passed, 0 failed in `make test`; 7 passed, 0 failed in `make test-release` (m) | all pass | `make test`, `make test-release` |
-| deliberate test bugs (84 rows of `mutants/table.csv`, 1 of `mutants/directed.csv`) | 79 killed (the directed row among them), 2 proved equivalent, 2 survived and waived, 2 unresolved and listed in `mutants/unresolved.csv` (rows 62 and 64, whose proofs are not decided) | every row killed or proved equivalent, at most two waived | `make mutants` |
-| deliberate test bugs of the MSM units (rows 104 to 136 of `mutants/table.csv`, without row 131, which does not build) | 27 killed by the unit benches, 5 unresolved and listed in `mutants/unresolved.csv`, 136 s with two jobs (349 s of CPU) | every row killed or proved equivalent | `mutants/mutants.py run --ids` on those rows |
-| proofs | 14 passed: 9 unbounded (the FIFO at depths 3, 4 and 16, six parts of the multiplier), 5 bounded at depths 8 to 36 | every proof passes | `make formal` |
+| deliberate test bugs of the NTT engine (83 rows of `mutants/table.csv`, row 3 having left with its line, and 1 of `mutants/directed.csv`) | 78 killed (the directed row among them), 2 proved equivalent, 2 survived and waived, 2 unresolved and listed in `mutants/unresolved.csv` (rows 62 and 64, whose proofs are not decided) | every row killed or proved equivalent, at most two waived | `make mutants` |
+| deliberate test bugs of the MSM units (rows 104 to 136 of `mutants/table.csv`, without row 131, which does not build) | 27 killed by the unit benches, 5 unresolved and listed in `mutants/unresolved.csv` | every row killed or proved equivalent | `make mutants` |
+| proofs | 15 passed: 9 unbounded (the FIFO at depths 3, 4 and 16, six parts of the multiplier), 6 bounded at depths 8 to 36 | every proof passes | `make formal` |
 | sequencer proof in slot order (`seq.owners`) (m) | passed, bounded at depth 20, 814 s | passes | `make formal-long` |
-| time of `.ci/run` in a clean clone with an empty `HOME`, 8 cores | 18 min 26 s, with one long run in the simulator beside it | about half an hour | `.ci/run` |
+| time of `.ci/run` in a clean clone with an empty `HOME`, 8 cores | 36 min 49 s, with a Verilator build and simulator runs beside it, passed | about half an hour | `.ci/run` |
 
 The MSM engine's figures below were measured on the RTL of this tree.
 Adder utilization is `PERF_ADDS` over `PERF_CYCLES` of a job alone, and the
@@ -426,11 +426,13 @@ long runs with their wall times in the test plan as well.
   not drawn.
 - CI aims at half an hour, because it runs coverage, the proofs and the
   deliberate test bugs beside lint, the tests and the design rule check.
-  `.ci/run` took 18 to 23 minutes in a clean clone on 8 cores, which is
-  within that aim, but it has not been timed on this tree. A run of 30
-  minutes or more would miss it. Its longest parts are the model's
-  self-checks, the coverage builds under Verilator, which get a quarter of
-  the cores, and the three-pass cases at `LOG_ONCHIP` 10.
+  `.ci/run` took 36 min 49 s in a clean clone on 8 cores with both
+  engines, while a Verilator build and simulator runs shared the machine,
+  so it misses that aim. Before the MSM engine joined it took 18 to 23
+  minutes. Its longest parts are the model's self-checks, the coverage
+  builds under Verilator, the three-pass cases at `LOG_ONCHIP` 10, the
+  MSM engine's 59 top-level cases (about 1,200 s of processor time) and the
+  Verilator lint of its point adder (about 7 minutes).
 - The MSM engine is in progress. It has not been laid out, and its
   full-width top level has not been synthesized. Synthesis covers the
   multiplier at 384 bits (`make synth-mul-384`) and the adder's logic
