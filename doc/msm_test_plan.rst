@@ -619,13 +619,12 @@ Results
 ``make test-msm-top`` passed all 59 cases (1,226 s of CPU time in the
 runs) in a run of ``.ci/run`` in a clean clone of the final tree. The
 full-width cases and the performance runs are listed under Performance and
-full-width runs below. Under ``make test-msm-top-verilator`` the five
-cases had passed every check but the three reset checks of the first clock
-edge, where the random start state left ``o_axi_awvalid`` and
-``o_axi_bready`` high. The block has since held its bus valids and readies
-low from the first cycle of reset, but the Verilator runs were not repeated
-on that design, so ``dv/msm/known_failures_verilator.txt`` still lists the
-five cases. ``memory_slow_stalls`` requires at least 5 AR stall cycles,
+full-width runs below. ``make test-msm-top-verilator`` passed its five
+cases on the final design (a build of 50 minutes on one thread, 34 s of
+CPU time in the runs). On the top level as first integrated they had
+failed the three reset checks of the first clock edge, where the random
+start state left ``o_axi_awvalid`` and ``o_axi_bready`` high.
+``memory_slow_stalls`` requires at least 5 AR stall cycles,
 because an earlier run saw 9 against a minimum of 10. The minimum only
 guards against a run too quiet to test the stall counters.
 

@@ -458,8 +458,8 @@ long runs with their wall times in the test plan as well.
   20% ready stalls, just above the 0.25 that four windows a pass need, and
   the last pass of two windows is bound by it.
 - The MSM engine's Verilator runs of the adder bench (a 27-minute build)
-  and of five top-level cases (`make test-msm-top-verilator`, a 30-minute
-  build) are outside CI, and so is `make test-msm-top-384`, which takes
+  and of five top-level cases (`make test-msm-top-verilator`, which passed
+  after a 50-minute build) are outside CI, and so is `make test-msm-top-384`, which takes
   about 1,100 s of processor time.
 - `rtl/msm/bnt_msm_reduce_chains.sv` holds 625 lines of logic, above the
   600-line guide.
