@@ -329,7 +329,7 @@ synth-lane:
 	$(SYNTH) 2>&1 | tee $(SYNTH_OUT)/synth.log; exit $${PIPESTATUS[0]}
 
 MUTANT_ARGS = --build $(BUILD)/mutants --jobs $(MUTANT_JOBS) --sim-run "$(TOP_SIM_RUN)" \
-  --compile-error '$(SIM_COMPILE_ERROR)'
+  --msm-sim-run "$(MSM_TOP_SIM_RUN)" --compile-error '$(SIM_COMPILE_ERROR)'
 
 # reduced top level of the layout, synthesized alone for the gate-level runs
 REDUCED_PARAMS := LANES=1 LOG_ONCHIP=10 FIELD_W=64 MODULUS=256'h7ffffff900000001

@@ -26,8 +26,11 @@ HEADING = ("# deliberate test bugs, each a fault that mutants.py run plants in a
 DIRECTED = ROOT / "mutants" / "directed.csv"
 PROOFS = ROOT / "mutants" / "proofs"
 WAIVERS = ROOT / "mutants" / "waivers.csv"
+# waivers allowed for each engine's rows
 MAX_WAIVERS = 2
 UNRESOLVED = ROOT / "mutants" / "unresolved.csv"
+# rows that left the table, with the reason
+LEFT = ROOT / "mutants" / "left.csv"
 FIELDS = ["id", "unit", "file", "line", "operator", "old", "new", "test"]
 LINES_PER_ROW = 100
 PROOF_SECONDS = 600
@@ -60,11 +63,20 @@ MSM_RECODER_BENCHES = [f"test-msm-recoder-{build}" for build in (
 
 
 class Unit:
-    def __init__(self, kind, patterns, benches, build):
+    def __init__(self, kind, patterns, benches, build, cases="ntt"):
         self.kind = kind
         self.patterns = patterns
         self.benches = benches
         self.build = build
+        self.cases = cases
+
+
+# top-level cases of each engine: the folder, and the generator that turns a case into a script
+# (None for the NTT engine's own, the default of dv/run_top.py)
+CASE_SETS = {
+    "ntt": ("dv/tests/cases", None),
+    "msm": ("dv/msm/tests/cases", "dv/msm/tb/msm_case.py"),
+}
 
 
 # a file belongs to the first unit whose pattern matches it, so a new file in rtl/seq joins
@@ -90,16 +102,20 @@ UNITS = {
                  ("bnt_top", TOP_FILES)),
     "pkg": Unit("datapath", ["rtl/*_pkg.sv"], [], ("bnt_top", TOP_FILES)),
     "msm_sched": Unit("control", ["rtl/msm/bnt_msm_sched.sv", "rtl/msm/bnt_msm_buckets.sv"],
-                      MSM_SCHED_BENCHES, ("bnt_msm_top", MSM_FILES)),
+                      MSM_SCHED_BENCHES, ("bnt_msm_top", MSM_FILES), "msm"),
     "msm_reduce": Unit("control", ["rtl/msm/bnt_msm_reduce*.sv"], MSM_REDUCE_BENCHES,
-                       ("bnt_msm_top", MSM_FILES)),
+                       ("bnt_msm_top", MSM_FILES), "msm"),
     "msm_stream": Unit("control", ["rtl/msm/bnt_msm_dma.sv", "rtl/msm/bnt_msm_loader.sv"],
-                       MSM_STREAM_BENCHES, ("bnt_msm_top", MSM_FILES)),
+                       MSM_STREAM_BENCHES, ("bnt_msm_top", MSM_FILES), "msm"),
     "msm_padd": Unit("datapath", ["rtl/msm/bnt_msm_padd*.sv"], MSM_PADD_BENCHES,
-                     ("bnt_msm_top", MSM_FILES)),
+                     ("bnt_msm_top", MSM_FILES), "msm"),
     "msm_recoder": Unit("datapath", ["rtl/msm/bnt_msm_recoder.sv"], MSM_RECODER_BENCHES,
-                        ("bnt_msm_top", MSM_FILES)),
-    "msm_control": Unit("control", ["rtl/msm/*.sv"], [], ("bnt_msm_top", MSM_FILES)),
+                        ("bnt_msm_top", MSM_FILES), "msm"),
+    # the package's constant functions also reach the recoder and the bucket RAM, whose
+    # benches run in seconds, so they are tried before the top-level cases
+    "msm_control": Unit("control", ["rtl/msm/*.sv"],
+                        [MSM_RECODER_BENCHES[0], MSM_SCHED_BENCHES[0]],
+                        ("bnt_msm_top", MSM_FILES), "msm"),
 }
 
 # lines that belong to declarations, assertions or simulation only
@@ -354,6 +370,16 @@ def follow(args):
         write_directed(follow_rows(read_table(DIRECTED), args))
 
 
+def record_left(row, reason):
+    rows = read_table(LEFT)
+    heading = "".join(line for line in LEFT.read_text().splitlines(True) if line.startswith("#"))
+    with open(LEFT, "w", newline="") as handle:
+        handle.write(heading)
+        writer = csv.DictWriter(handle, fieldnames=FIELDS + ["reason"], lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows + [{**{field: row[field] for field in FIELDS}, "reason": reason}])
+
+
 def squeeze(text):
     return re.sub(r"\s+", "", text)
 
@@ -409,6 +435,7 @@ def follow_rows(rows, args):
         if found is None:
             print(f"mutants: {row['id']} gone: {row['file']}:{row['line']} {row['old']}")
             if not args.keep_gone:
+                record_left(row, "line gone, its old text is on no line of its unit")
                 continue
         elif (found[0], str(found[1])) != (row["file"], row["line"]):
             print(f"mutants: {row['id']} moved: {row['file']}:{row['line']} -> "
@@ -479,15 +506,22 @@ class Runner:
             return "does not build", seconds
         return "failed", seconds
 
-    def cases(self, tree, names, out, generate):
-        """Run top-level cases; return {name: (outcome, seconds)}."""
+    def golden_cases(self, engine):
+        return self.golden / ("top" if engine == "ntt" else f"{engine}-top")
+
+    def cases(self, tree, engine, names, out, generate):
+        """Run top-level cases of one engine; return {name: (outcome, seconds)}."""
+        folder, script = CASE_SETS[engine]
         generator = []
         if not generate:
-            generator = ["--gen",
-                         f"cp -rT {shlex.quote(str(self.golden / 'top' / 'cases'))}/{{name}} {{out}}"]
-        command = [sys.executable, "dv/run_top.py", "--out", str(out), "--jobs",
-                   str(self.args.jobs if generate else 1), "--timeout", str(self.args.timeout),
-                   "--run", self.args.sim_run, *generator, "--only", *names]
+            scripts = shlex.quote(str(self.golden_cases(engine) / "cases"))
+            generator = ["--gen", f"cp -rT {scripts}/{{name}} {{out}}"]
+        elif script:
+            generator = ["--gen", f"{shlex.quote(sys.executable)} {script} {{case}} {{out}}"]
+        sim_run = self.args.sim_run if engine == "ntt" else self.args.msm_sim_run
+        command = [sys.executable, "dv/run_top.py", "--cases", folder, "--out", str(out),
+                   "--jobs", str(self.args.jobs if generate else 1), "--timeout",
+                   str(self.args.timeout), "--run", sim_run, *generator, "--only", *names]
         subprocess.run(command, cwd=tree, stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT)
         results = {}
         details = {}
@@ -514,37 +548,16 @@ class Runner:
         return outcomes
 
     def prepare(self, tests, reuse=False):
-        """Run the given tests on the unchanged tree; return the ones that do not pass. With
-        reuse, cases that passed in an earlier run into the same folder are not run again."""
-        names = sorted({test[5:] for test in tests if test.startswith("case:")})
+        """Run the given tests (qualified as by key_of) on the unchanged tree; return the ones
+        that do not pass. With reuse, cases that passed in an earlier run into the same folder
+        are not run again."""
         benches = sorted({test for test in tests
-                          if test and not test.startswith(("case:", "proof:"))})
+                          if test and not case_of(test) and not test.startswith("proof:")})
+        cases = [case_of(test) for test in tests if case_of(test)]
         broken = []
-        table = self.golden / "top" / "results.csv"
-        earlier = []
-        if reuse and table.exists():
-            earlier = list(csv.DictReader(table.read_text().splitlines()))
-            for row in earlier:
-                if row["case"] in names and row["verdict"] == "pass":
-                    self.case_seconds[row["case"]] = float(row["seconds"])
-                    names.remove(row["case"])
-        if names:
-            for name, (outcome, seconds) in self.cases(ROOT, names, self.golden / "top",
-                                                       True).items():
-                self.case_seconds[name] = seconds
-                if outcome != "passed":
-                    broken.append(f"case:{name}")
-
-            # keep the rows of the earlier run beside those of this one
-            latest = list(csv.DictReader(table.read_text().splitlines()))
-            if earlier and latest:
-                fresh = {row["case"] for row in latest}
-                with open(table, "w", newline="") as handle:
-                    writer = csv.DictWriter(handle, fieldnames=list(latest[0]),
-                                            lineterminator="\n")
-                    writer.writeheader()
-                    writer.writerows([row for row in earlier if row["case"] not in fresh]
-                                     + latest)
+        for engine in CASE_SETS:
+            names = sorted({name for owner, name in cases if owner == engine})
+            broken += self.prepare_cases(engine, names, reuse)
 
         def clean(target):
             out = self.golden / "benches" / target
@@ -558,12 +571,42 @@ class Runner:
                     broken.append(target)
         return broken
 
+    def prepare_cases(self, engine, names, reuse):
+        broken = []
+        golden = self.golden_cases(engine)
+        table = golden / "results.csv"
+        earlier = []
+        if reuse and table.exists():
+            earlier = list(csv.DictReader(table.read_text().splitlines()))
+            for row in earlier:
+                if row["case"] in names and row["verdict"] == "pass":
+                    self.case_seconds[f"{engine}:case:{row['case']}"] = float(row["seconds"])
+                    names.remove(row["case"])
+        if names:
+            for name, (outcome, seconds) in self.cases(ROOT, engine, names, golden,
+                                                       True).items():
+                self.case_seconds[f"{engine}:case:{name}"] = seconds
+                if outcome != "passed":
+                    broken.append(f"{engine}:case:{name}")
+
+            # keep the rows of the earlier run beside those of this one
+            latest = list(csv.DictReader(table.read_text().splitlines()))
+            if earlier and latest:
+                fresh = {row["case"] for row in latest}
+                with open(table, "w", newline="") as handle:
+                    writer = csv.DictWriter(handle, fieldnames=list(latest[0]),
+                                            lineterminator="\n")
+                    writer.writeheader()
+                    writer.writerows([row for row in earlier if row["case"] not in fresh]
+                                     + latest)
+        return broken
+
     def seconds(self, test):
         # proofs have no earlier run and can take minutes, so they start among the first
         if test.startswith("proof:"):
             return PROOF_SECONDS
-        if test.startswith("case:"):
-            return self.case_seconds.get(test[5:], 0.0)
+        if case_of(test):
+            return self.case_seconds.get(test, 0.0)
         return self.bench_seconds.get(test, 0.0)
 
     def prove(self, tree, name, out):
@@ -597,10 +640,11 @@ class Runner:
         except subprocess.TimeoutExpired:
             return "time-out"
         text = (out / "proof.log").read_text(errors="replace")
-        if "Networks are equivalent" in text:
-            return "proved equivalent"
-        if "NOT EQUIVALENT" in text:
+        if re.search(r"not equivalent", text, re.IGNORECASE):
             return "not equivalent"
+        # a miter that is constant zero once simplified is reported as unsatisfiable
+        if "Networks are equivalent" in text or re.search(r"^UNSATISFIABLE\b", text, re.MULTILINE):
+            return "proved equivalent"
         return "undecided"
 
     def test(self, tree, test, out):
@@ -609,22 +653,38 @@ class Runner:
         out.mkdir(parents=True, exist_ok=True)
         if test.startswith("proof:"):
             return self.prove(tree, test[6:], out)
-        if test.startswith("case:"):
-            outcome, _ = self.cases(tree, [test[5:]], out, False)[test[5:]]
+        if case_of(test):
+            engine, name = case_of(test)
+            outcome, _ = self.cases(tree, engine, [name], out, False)[name]
         else:
             outcome, _ = self.make(tree, test, out)
         return {"passed": "survived", "failed": "killed"}.get(outcome, outcome)
 
 
+def key_of(row, test=None):
+    """A row's test as the runner names it, with the engine of a top-level case in front
+    (msm:case:NAME), because the two engines have cases of the same name."""
+    test = row["test"] if test is None else test
+    if test.startswith("case:"):
+        return f"{UNITS[row['unit']].cases}:{test}"
+    return test
+
+
+def case_of(key):
+    """(engine, name) of a qualified top-level case, else None."""
+    engine, sep, name = key.partition(":case:")
+    return (engine, name) if sep and engine in CASE_SETS else None
+
+
 def run_one(row, runner, broken):
     if not row["test"]:
         return "no test"
-    if row["test"] in broken:
+    if key_of(row) in broken:
         return "test fails unchanged"
     tree, problem = make_tree(row, runner.build)
     if problem:
         return problem
-    outcome = runner.test(tree, row["test"], tree / "run")
+    outcome = runner.test(tree, key_of(row), tree / "run")
     if outcome in ("killed", "survived", "proved equivalent") and not runner.args.keep:
         shutil.rmtree(tree, ignore_errors=True)
     return outcome
@@ -639,12 +699,12 @@ def run(args):
         sys.exit("mutants: no rows to run")
     runner = Runner(args)
     runner.build.mkdir(parents=True, exist_ok=True)
-    broken = runner.prepare([row["test"] for row in rows])
+    broken = runner.prepare([key_of(row) for row in rows])
     for test in broken:
         print(f"mutants: {test} does not pass on the unchanged tree")
 
     # the longest runs start first, so the last ones to finish are short
-    order = sorted(rows, key=lambda row: -runner.seconds(row["test"]))
+    order = sorted(rows, key=lambda row: -runner.seconds(key_of(row)))
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = dict(zip((row["id"] for row in order),
                            pool.map(lambda row: run_one(row, runner, broken), order)))
@@ -665,8 +725,17 @@ def run(args):
               if outcome == "survived" and row["id"] in waivers]
     for row_id in waived:
         print(f"mutants: {row_id} survived, waived: {waivers[row_id]}")
-    if len(waivers) > MAX_WAIVERS:
-        print(f"mutants: {len(waivers)} waivers, at most {MAX_WAIVERS} are allowed")
+    # each engine has its own draw of deliberate test bugs, and its own allowance of waivers
+    engines = {row["id"]: UNITS[row["unit"]].cases for row in read_table() + read_table(DIRECTED)}
+    for engine in CASE_SETS:
+        mine = [row_id for row_id in waivers if engines.get(row_id) == engine]
+        if len(mine) > MAX_WAIVERS:
+            print(f"mutants: {len(mine)} waivers of the {engine} rows, at most {MAX_WAIVERS} "
+                  f"are allowed")
+            return 1
+    unknown = [row_id for row_id in waivers if row_id not in engines]
+    if unknown:
+        print(f"mutants: waivers of rows not in the table: {' '.join(unknown)}")
         return 1
     # a row that is neither killed, proved nor waived fails the run unless it is listed as
     # unresolved with its reason, which keeps it among the known issues
@@ -696,13 +765,21 @@ def seek(args):
         return 0
     runner = Runner(args)
     runner.build.mkdir(parents=True, exist_ok=True)
-    names = [] if args.benches_only else (
-        args.cases or sorted(path.stem for path in (ROOT / "dv/tests/cases").glob("*.json")))
+
+    # cases of the engines that the rows belong to, those given by --cases or --msm-cases, or
+    # all of an engine's cases
+    given = {"ntt": args.cases, "msm": args.msm_cases}
+    engines = sorted({UNITS[row["unit"]].cases for row in wanted})
+    keys = []
+    for engine in [] if args.benches_only else engines:
+        names = given[engine] or sorted(path.stem for path in
+                                        (ROOT / CASE_SETS[engine][0]).glob("*.json"))
+        keys += [f"{engine}:case:{name}" for name in names]
     benches = sorted({bench for row in wanted for bench in UNITS[row["unit"]].benches})
-    broken = set(runner.prepare(benches + [f"case:{name}" for name in names], True))
-    cases = sorted((name for name in names if f"case:{name}" not in broken
-                    and runner.case_seconds[name] <= args.max_seconds),
-                   key=lambda name: runner.case_seconds[name])
+    broken = set(runner.prepare(benches + keys, True))
+    cases = sorted((key for key in keys if key not in broken
+                    and runner.case_seconds[key] <= args.max_seconds),
+                   key=lambda key: runner.case_seconds[key])
     lock = threading.Lock()
     found = {}
 
@@ -712,10 +789,12 @@ def seek(args):
             print(f"mutants: {row['id']} {problem}", flush=True)
             return
         tests = [bench for bench in UNITS[row["unit"]].benches if bench not in broken]
-        tests += [f"case:{name}" for name in cases]
+        tests += [key for key in cases if case_of(key)[0] == UNITS[row["unit"]].cases]
         killer = next((test for test in tests
                        if runner.test(tree, test, tree / "seek" / test.replace(":", "-"))
                        == "killed"), None)
+        if killer and case_of(killer):
+            killer = "case:" + case_of(killer)[1]
         print(f"mutants: {row['id']} {row['file']}:{row['line']}: "
               f"{'killed by ' + killer if killer else 'survived every test tried'}", flush=True)
         if killer:
@@ -735,8 +814,9 @@ def main():
     parser = argparse.ArgumentParser(
         description="Plant deliberate one-line faults in copies of the RTL and measure the tests.",
         epilog="A row's test is a make target of a unit bench (test-mul-16), one top-level case "
-               "(case:NAME) or an equivalence proof of the copy against the unchanged tree "
-               "(proof:NAME, set up by mutants/proofs/NAME.ys).")
+               "(case:NAME, of the MSM engine for a row of an msm_ unit) or an equivalence proof "
+               "of the copy against the unchanged tree (proof:NAME, set up by "
+               "mutants/proofs/NAME.ys).")
     commands = parser.add_subparsers(dest="command", required=True)
     commands.add_parser("count", help="lines of logic, rows and the rows each unit should have")
     draw_parser = commands.add_parser("draw", help="draw lines of a unit with shuf and add rows")
@@ -760,7 +840,10 @@ def main():
         sub.add_argument("--build", default=str(ROOT / "build" / "mutants"))
         sub.add_argument("--jobs", type=int, default=2)
         sub.add_argument("--timeout", type=int, default=1200, help="seconds of one test")
-        sub.add_argument("--sim-run", required=True, help="run template of top-level cases")
+        sub.add_argument("--sim-run", required=True,
+                         help="run template of the NTT engine's top-level cases")
+        sub.add_argument("--msm-sim-run", required=True,
+                         help="run template of the MSM engine's top-level cases")
         sub.add_argument("--compile-error", required=True,
                          help="pattern of a compile error in a simulation log")
         sub.add_argument("--keep", action="store_true", help="keep the trees of finished rows")
@@ -768,7 +851,10 @@ def main():
             sub.add_argument("--ids", nargs="*", default=[])
         else:
             sub.add_argument("ids", nargs="*")
-            sub.add_argument("--cases", nargs="*", default=[], help="cases to try")
+            sub.add_argument("--cases", nargs="*", default=[],
+                             help="NTT cases to try, all when none is given")
+            sub.add_argument("--msm-cases", nargs="*", default=[],
+                             help="MSM cases to try, all when none is given")
             sub.add_argument("--benches-only", action="store_true",
                              help="try the unit benches alone, no top-level case")
             sub.add_argument("--max-seconds", type=float, default=120,
