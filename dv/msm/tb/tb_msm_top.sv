@@ -338,6 +338,44 @@ module tb_msm_top #(
     end
   end
 
+  // Read bursts since the last arclear, and the most data reads and distinct read IDs
+  // outstanding at once. A burst is open from its AR handshake to its RLAST beat.
+  localparam int READ_IDS = 1 << AXI_ID_W;
+  addr_t read_log_addr[$];
+  len_t read_log_len[$];
+  cycle_t read_log_cycle[$];
+  int unsigned reads_open = 0;
+  int unsigned reads_peak = 0;
+  int unsigned ids_peak = 0;
+  int unsigned id_open[READ_IDS];
+
+  always @(posedge clk) begin
+    int unsigned ids;
+    if (!rst_n) begin
+      reads_open = 0;
+      foreach (id_open[i]) id_open[i] = 0;
+    end else begin
+      if (axi_rvalid && axi_rready && axi_rlast && axi_rid != DESC_FETCH_ID &&
+          id_open[axi_rid] > 0) begin
+        id_open[axi_rid]--;
+        reads_open--;
+      end
+      if (axi_arvalid && axi_arready) begin
+        read_log_addr.push_back(axi_araddr);
+        read_log_len.push_back(axi_arlen);
+        read_log_cycle.push_back(cycle);
+        if (axi_arid != DESC_FETCH_ID) begin
+          id_open[axi_arid]++;
+          reads_open++;
+        end
+      end
+      ids = 0;
+      foreach (id_open[i]) if (id_open[i] > 0) ids++;
+      if (reads_open > reads_peak) reads_peak = reads_open;
+      if (ids > ids_peak) ids_peak = ids;
+    end
+  end
+
   // ports during reset
   a_reset_outputs :
   assert property (@(posedge clk) !rst_n |-> !pready && !axi_arvalid && !axi_awvalid && !axi_wvalid
@@ -610,6 +648,30 @@ module tb_msm_top #(
                            {index, 13'h0, first.resp, first.write}, info, first.addr,
                            {addr_hi, addr_lo}));
   endtask
+
+  // read bursts in the log that touch the range
+  function automatic void check_read_count(addr_t lo, addr_t hi, longint unsigned low,
+                                           longint unsigned high);
+    int unsigned count = 0;
+    string cycles = "";
+    foreach (read_log_addr[i]) begin
+      if (u_mem.touches(read_log_addr[i], read_log_len[i], lo, hi)) begin
+        count++;
+        cycles = {cycles, $sformatf(" %0d", read_log_cycle[i])};
+      end
+    end
+    $display("show reads %h to %h: %0d bursts, at cycles%s", lo, hi, count, cycles);
+    if (count >= low && count <= high) pass_check();
+    else fail_check($sformatf("arcount %h to %h expected %0d to %0d bursts seen %0d", lo, hi, low,
+                              high, count));
+  endfunction
+
+  function automatic void check_read_peak(longint unsigned min_ids);
+    $display("show read_peak %0d bursts, %0d distinct ids", reads_peak, ids_peak);
+    if (ids_peak >= min_ids) pass_check();
+    else fail_check($sformatf("readpeak: at most %0d read ids in use at once, %0d needed", ids_peak,
+                              min_ids));
+  endfunction
 
   // modular products for the projective comparison
   function automatic wide_t reduce(wide_t value);
@@ -1052,6 +1114,31 @@ module tb_msm_top #(
             parse_dec(tokens[2], number[1]);
         if (!ok) fail_check({"bad line: ", tokens_text(tokens)});
         else wait_status(int'(number[0]), number[1]);
+      end
+
+      "arclear": begin
+        if (tokens.size() != 1) fail_check({"bad line: ", tokens_text(tokens)});
+        else begin
+          read_log_addr.delete();
+          read_log_len.delete();
+          read_log_cycle.delete();
+          reads_peak = reads_open;
+          ids_peak = 0;
+        end
+      end
+
+      "arcount": begin
+        ok = tokens.size() == 5 && parse_hex(tokens[1], AXI_ADDR_W, hex[0]) &&
+            parse_hex(tokens[2], AXI_ADDR_W, hex[1]) && parse_dec(tokens[3], number[0]) &&
+            parse_dec(tokens[4], number[1]);
+        if (!ok) fail_check({"bad line: ", tokens_text(tokens)});
+        else check_read_count(addr_t'(hex[0]), addr_t'(hex[1]), number[0], number[1]);
+      end
+
+      "readpeak": begin
+        ok = tokens.size() == 2 && parse_dec(tokens[1], number[0]);
+        if (!ok) fail_check({"bad line: ", tokens_text(tokens)});
+        else check_read_peak(number[0]);
       end
 
       "statcount": begin
