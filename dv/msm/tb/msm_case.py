@@ -127,6 +127,7 @@ class Job:
         self.expected = None
         self.accumulations = 0
         self.error_rule = None
+        self.error_skip = 0
         self.result_defined = True
         self.sentinel = []
         self.expect_file = ""
@@ -152,10 +153,17 @@ class Generator:
                    then RING_HEAD, and when waiting, wait for their status writes and check
                    descriptors, results, registers and the interrupt
         wait       wait for the queued jobs and check them
-        abort      {"when": "fetch" | "read" | "points" | "accumulated" | "result",
-                   "chunk": n, "pass": n, "idle": cycles, "codes": [outcome, ...]}: write
-                   CTRL.ABORT at that moment of the job in flight, wait for its status write
-                   and check it
+        abort      {"when": "fetch" | "read" | "points" | "lastread" | "accumulated" |
+                   "result" | "status", "chunk": n, "pass": n, "idle": cycles,
+                   "codes": [outcome, ...], "scalar_reads": [min, max], "acc_passes": n}:
+                   write CTRL.ABORT at that moment of the job in flight, wait for its status
+                   write and check it. "lastread" is the last point read of pass "pass", and
+                   "status" meets the status write outstanding, which keeps DONE.
+                   "scalar_reads" bounds the reads of the first scalar beat, so the passes
+                   that started, and "acc_passes" says that every accumulation of that many
+                   passes, and none after them, was issued
+        abortqueued CTRL.ABORT with the block disabled and a job queued, then enable and
+                   finish it
         reset      {"when": as abort, "cycles": n}: reset at that moment, check every register
                    from the first cycle after reset, program the ring again
         resetwrite {"offset": hex, "value": hex, "cycles": n, "job": job}: an APB write held
@@ -166,20 +174,26 @@ class Generator:
         unmapped   {"offsets": [hex, ...]}: each ends with PSLVERR, reads zero, writes nothing
         ringrules  the write rules of the ring registers while enabled and while busy
         enable     {"value": 0 | 1}
-        qerr       {"kind": "fetch" | "status", "resp": 2 | 3, "job": job}: a queue error on
-                   that job's descriptor fetch or status write, then re-enable and finish it
+        qerr       {"kind": "fetch" | "status", "resp": 2 | 3, "job": job, "next": job}: a
+                   queue error on that job's descriptor fetch or status write, with "next"
+                   queued behind it and left unfetched, then re-enable and finish both
         irqclear   {"bits": n}: write IRQ_STATUS and check the interrupt
         irqenable  {"value": n}
         perfclear  write PERF_CTRL.CLEAR and check every counter reads zero
         perf       check PERF_ACC_ADDS, PERF_ADDS, PERF_JOBS and the cycle counters, show them
         stallcheck {"min": n}: compare the stall counters with the testbench's counts
+        readpeak   {"min": n}: at least n distinct read IDs were outstanding at once since the
+                   last head write
         config     {"args": [...]}
         idle       {"cycles": n}
 
     A job is {"n", "scalars", "points", "set_scalars": [[i, value]], "set_points": [[i, value]],
     "noncanon": [[i, kind]], "desc": {field: value}, "error": {"on": "points" | "scalars" |
-    "result", "item": i, "resp": 2 | 3}, "irq": 0 | 1, "expect": outcome}. Scalars are "random",
-    "zero", "one", "max" (SCALAR_MODULUS - 1), "equal", "binary", "digits" (window digits of
+    "result", "item": i, "resp": 2 | 3, "skip": n}, "points_page_offset": hex,
+    "scalars_page_offset": hex, "irq": 0 | 1, "expect": outcome}. An error rule answers OKAY to
+    the first "skip" bursts that touch the item, so a later pass meets it. A page offset places
+    the array that far into its 4 KiB page, so that chunks cross the page boundary. Scalars are
+    "random", "zero", "one", "max" (SCALAR_MODULUS - 1), "equal", "binary", "digits" (window digits of
     2^(c-1), 2^(c-1) + 1, 2^c - 1 and 0), "carry" (the largest carry into the top window), or a
     list of values. Points are "random", "same", "infinity", "some_infinity" or "pairs" (P and
     -P with equal scalars). A set value is a scalar name or hex number, or a point "inf",
@@ -434,8 +448,12 @@ class Generator:
         for index, kind in spec.get("noncanon", []):
             self.corrupt(point_beats, scalar_beats, index, kind)
 
-        job.points_addr = self.area(max(len(point_beats), 1) * BEAT + BEAT)
-        job.scalars_addr = self.area(max(len(scalar_beats), 1) * BEAT + BEAT)
+        points_page = hexnum(spec.get("points_page_offset", 0))
+        scalars_page = hexnum(spec.get("scalars_page_offset", 0))
+        if points_page % POINT_BYTES or scalars_page % BEAT or max(points_page, scalars_page) >= AREA_ALIGN:
+            raise CaseError("page offsets must keep the point and scalar alignment within a page")
+        job.points_addr = self.area(points_page + max(len(point_beats), 1) * BEAT + BEAT) + points_page
+        job.scalars_addr = self.area(scalars_page + max(len(scalar_beats), 1) * BEAT + BEAT) + scalars_page
         job.result_addr = self.area(RESULT_BYTES)
         points_field = job.points_addr + desc_spec.get("points_offset", 0)
         scalars_field = job.scalars_addr + desc_spec.get("scalars_offset", 0)
@@ -527,6 +545,7 @@ class Generator:
             else:
                 lo, size, write = job.scalars_addr + SCALAR_BYTES * error["item"], SCALAR_BYTES, False
             job.error_rule = (lo, lo + size - 1, "w" if write else "r", error["resp"])
+            job.error_skip = error.get("skip", 0)
             if job.code == AXI_ERROR:
                 job.status = mm.status_word(AXI_ERROR, channel=int(write), resp=error["resp"])
         if "expect" in spec and OUTCOMES[spec["expect"]] != job.code:
@@ -547,7 +566,7 @@ class Generator:
         if job.error_rule:
             lo, hi, kind, resp = job.error_rule
             self.emit("errlog")
-            self.emit("err", "%x" % lo, "%x" % hi, kind, resp)
+            self.emit("err", "%x" % lo, "%x" % hi, kind, resp, job.error_skip)
         if job.code != DONE and job.result_defined:
             self.emit("guard", "w", "%x" % job.result_addr, "%x" % (job.result_addr + RESULT_BYTES - 1))
         if job.code == BAD_DESC:
@@ -564,6 +583,7 @@ class Generator:
         for job in jobs:
             self.place(job)
             self.arm(job)
+        self.emit("arclear")
         self.apbw(RING_HEAD, self.head)
         self.queued += jobs
 
@@ -658,6 +678,13 @@ class Generator:
             addr = job.points_addr + 16 * POINT_BYTES * chunk
             self.emit("watch", "r", "%x" % addr, "%x" % (addr + POINT_BYTES - 1))
             self.emit("waitacc", step.get("pass", 1), wait)
+        elif moment == "lastread":
+            addr = job.points_addr + POINT_BYTES * (job.n - 1)
+            self.emit("watch", "r", "%x" % addr, "%x" % (addr + POINT_BYTES - 1))
+            self.emit("waitacc", step.get("pass", 1), wait)
+        elif moment == "status":
+            self.emit("watch", "w", "%x" % job.desc_addr, "%x" % (job.desc_addr + BEAT - 1))
+            self.emit("waitacc", 1, wait)
         elif moment == "accumulated":
             addr = job.points_addr + POINT_BYTES * (job.n - 1)
             self.emit("watch", "r", "%x" % addr, "%x" % (addr + POINT_BYTES - 1))
@@ -676,17 +703,23 @@ class Generator:
         if len(self.queued) != 1:
             raise CaseError("an abort step needs exactly one queued job")
         job = self.queued.pop()
+        moment = step["when"]
         codes = [OUTCOMES[c] for c in step.get("codes", ["ABORTED"])]
-        if step["when"] == "result":
-            # hold the result write's response so that the abort meets it outstanding
-            self.emit("delay", "%x" % job.result_addr, "%x" % (job.result_addr + RESULT_BYTES - 1), "w", 400)
         if job.code != DONE:
             raise CaseError("an aborted job must be one that would complete with DONE")
-        if step["when"] == "result" or len(codes) > 1:
+        if moment == "status":
+            # the status write is already under way, so the job keeps DONE
+            codes = [DONE]
+            self.emit("delay", "%x" % job.desc_addr, "%x" % (job.desc_addr + BEAT - 1), "w", 400)
+        elif moment == "result":
+            # hold the result write's response so that the abort meets it outstanding
+            self.emit("delay", "%x" % job.result_addr, "%x" % (job.result_addr + RESULT_BYTES - 1), "w", 400)
+        if moment == "result" or len(codes) > 1:
             job.result_defined = False
-        else:
+        elif codes != [DONE]:
             self.emit("guard", "w", "%x" % job.result_addr, "%x" % (job.result_addr + RESULT_BYTES - 1))
         self.when(step, job)
+        self.emit("cycles", "abort")
         self.apbw(CTRL, 2)
         self.enable = 0
         self.apbr(CTRL, 0)
@@ -697,11 +730,20 @@ class Generator:
         self.emit("idle", 4)
         self.emit("delayclear")
         self.emit("unguard")
-        if step["when"] == "accumulated" and codes == [ABORTED]:
+        if moment == "status":
+            self.emit("idle", 200)
+            self.emit("statcount", self.status_writes)
+        if "scalar_reads" in step:
+            low, high = step["scalar_reads"]
+            self.emit("arcount", "%x" % job.scalars_addr, "%x" % (job.scalars_addr + BEAT - 1), low, high)
+        if moment == "accumulated" and codes == [ABORTED]:
             # every accumulation of the job was issued before the abort
             self.acc_exact = exact
             self.acc_adds += job.accumulations
-        else:
+        elif "acc_passes" in step:
+            self.acc_exact = exact
+            self.acc_adds += self.pass_accumulations(job, step["acc_passes"])
+        elif codes != [DONE]:
             self.acc_exact = False
         if len(codes) > 1:
             self.check_job(job, codes)
@@ -716,6 +758,37 @@ class Generator:
             job.err_index = 0
             self.check_job(job)
             self.check_after_jobs([job])
+
+    def pass_accumulations(self, job, passes):
+        """Accumulations of the windows of the first passes, for finite points."""
+        windows = passes * self.windows_per_pass
+        count = 0
+        for (x, y, inf), scalar in zip(job.points, job.scalars):
+            if not inf:
+                count += sum(1 for digit in self.model.recode(scalar)[:windows] if digit)
+        return count
+
+    def step_abortqueued(self, step):
+        """CTRL.ABORT while a job waits in the ring with the block disabled. Nothing is fetched,
+        and the job runs once the block is enabled again."""
+        if self.queued:
+            raise CaseError("abortqueued needs every job finished")
+        self.set_enable(0)
+        job = self.make_job(step.get("job", {"n": 16}))
+        self.place(job)
+        self.emit("guard", "r", "%x" % job.desc_addr, "%x" % (job.desc_addr + BEAT - 1))
+        self.apbw(RING_HEAD, self.head)
+        self.emit("idle", 50)
+        self.emit("cycles", "abort")
+        self.apbw(CTRL, 2)
+        self.emit("idle", 200)
+        self.emit("statcount", self.status_writes)
+        self.check_registers()
+        self.emit("unguard")
+        self.arm(job)
+        self.queued.append(job)
+        self.set_enable(1)
+        self.wait_all()
 
     def step_reset(self, step):
         job = self.queued[0] if self.queued else None
@@ -903,10 +976,15 @@ class Generator:
 
     def step_qerr(self, step):
         job = self.make_job(step["job"])
+        following = self.make_job(step["next"]) if "next" in step else None
         resp = step.get("resp", SLVERR)
         kind = step["kind"]
         self.place(job)
         self.arm(job)
+        if following:
+            self.place(following)
+            self.arm(following)
+            self.emit("guard", "r", "%x" % following.desc_addr, "%x" % (following.desc_addr + BEAT - 1))
         lo = job.desc_addr
         if kind == "fetch":
             self.emit("err", "%x" % lo, "%x" % (lo + DESC_BYTES - 1), "r", resp)
@@ -916,6 +994,10 @@ class Generator:
         self.apbw(RING_HEAD, self.head)
         self.emit("poll", "%x" % STATUS, 2, 3, self.wait_cycles)
         self.emit("idle", 4)
+        if following:
+            # the block stays stopped with the next job in the ring
+            self.emit("idle", 300)
+            self.emit("statcount", self.status_writes)
         self.emit("unguard")
         self.enable = 0
         self.queue_error = 1
@@ -941,6 +1023,9 @@ class Generator:
         self.apbr(STATUS + 0, 0, 2)
         self.arm(job)
         self.queued.append(job)
+        if following:
+            self.arm(following)
+            self.queued.append(following)
         self.wait_all()
 
     def step_irqclear(self, step):
@@ -1006,6 +1091,9 @@ class Generator:
     def step_irqenable(self, step):
         self.set_irq_enable(step["value"])
         self.check_interrupt()
+
+    def step_readpeak(self, step):
+        self.emit("readpeak", step.get("min", 1))
 
     def step_stallcheck(self, step):
         self.emit("stallcheck", step.get("min", 0))
