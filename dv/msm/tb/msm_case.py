@@ -155,13 +155,16 @@ class Generator:
         wait       wait for the queued jobs and check them
         abort      {"when": "fetch" | "read" | "points" | "lastread" | "accumulated" |
                    "result" | "status", "chunk": n, "pass": n, "idle": cycles,
-                   "codes": [outcome, ...], "scalar_reads": [min, max], "acc_passes": n}:
+                   "codes": [outcome, ...], "scalar_reads": [min, max], "acc_passes": n,
+                   "acc_moving": bool}:
                    write CTRL.ABORT at that moment of the job in flight, wait for its status
                    write and check it. "lastread" is the last point read of pass "pass", and
                    "status" meets the status write outstanding, which keeps DONE.
                    "scalar_reads" bounds the reads of the first scalar beat, so the passes
                    that started, and "acc_passes" says that every accumulation of that many
-                   passes, and none after them, was issued
+                   passes, and none after them, was issued. "acc_moving" checks just before
+                   the abort whether PERF_ACC_CYCLES still counts, so whether the pass is
+                   still accumulating or draining
         abortqueued CTRL.ABORT with the block disabled and a job queued, then enable and
                    finish it
         reset      {"when": as abort, "cycles": n}: reset at that moment, check every register
@@ -628,9 +631,26 @@ class Generator:
             self.emit("check", "%x" % job.desc_addr, beat_hex(expected), beat_hex(FULL_BEAT))
         if job.code == DONE:
             self.emit("point", "%x" % job.result_addr, job.expect_file)
+            self.check_splits(job)
         elif job.result_defined:
             for i, value in enumerate(job.sentinel):
                 self.emit("check", "%x" % (job.result_addr + BEAT * i), beat_hex(value), beat_hex(FULL_BEAT))
+
+    def check_splits(self, job):
+        """A chunk that crosses a 4 KiB boundary is read as exactly two bursts a pass, so two
+        bursts a pass touch the beats on either side of the first such boundary."""
+        if "points_page_offset" not in job.spec and "scalars_page_offset" not in job.spec:
+            return
+        passes = -(-self.windows // self.windows_per_pass)
+        for addr, beats, chunk in ((job.points_addr, len(job.point_beats), 16 * POINT_BYTES),
+                                   (job.scalars_addr, len(job.scalar_beats), 16 * SCALAR_BYTES)):
+            boundary = align_up(addr + 1, AREA_ALIGN)
+            while boundary < addr + BEAT * beats:
+                if (boundary - addr) % chunk:
+                    self.emit("arcount", "%x" % (boundary - BEAT), "%x" % (boundary + BEAT - 1),
+                              2 * passes, 2 * passes)
+                    break
+                boundary += AREA_ALIGN
 
     def wait_all(self, check=True):
         jobs = self.queued
@@ -719,6 +739,9 @@ class Generator:
         elif codes != [DONE]:
             self.emit("guard", "w", "%x" % job.result_addr, "%x" % (job.result_addr + RESULT_BYTES - 1))
         self.when(step, job)
+        if "acc_moving" in step:
+            # PERF_ACC_CYCLES runs from the start of a pass to the end of its drain
+            self.emit("moving", "%x" % PERF_ACC_CYCLES, int(step["acc_moving"]), 8)
         self.emit("cycles", "abort")
         self.apbw(CTRL, 2)
         self.enable = 0
@@ -1003,6 +1026,12 @@ class Generator:
         self.queue_error = 1
         self.irq_status |= QUEUE_ERROR
         self.qerr = (job.index << 16 | resp << 1 | (kind == "status"), job.desc_addr)
+        if kind == "status":
+            # the job ran to its end before its status write failed, and runs again
+            if job.code == DONE:
+                self.acc_adds += job.accumulations
+            elif job.code != BAD_DESC:
+                self.acc_exact = False
         values = self.register_values()
         for offset in (CTRL, STATUS, RING_HEAD, RING_TAIL, QERR_INFO, QERR_ADDR_LO, QERR_ADDR_HI,
                        LAST_STATUS, LAST_INDEX, PERF_JOBS):

@@ -1141,6 +1141,25 @@ module tb_msm_top #(
         else check_read_peak(number[0]);
       end
 
+      // whether a counter moves over a gap of cycles, to tell the phase of a job at the ports
+      "moving": begin
+        logic [APB_DATA_W-1:0] first;
+        ok = tokens.size() == 4 && parse_hex(tokens[1], APB_ADDR_W, hex[0]) &&
+            parse_hex(tokens[2], 1, hex[1]) && parse_dec(tokens[3], number[0]);
+        if (!ok) fail_check({"bad line: ", tokens_text(tokens)});
+        else begin
+          apb_read(APB_ADDR_W'(hex[0]), first);
+          repeat (int'(number[0])) @(posedge clk);
+          apb_read(APB_ADDR_W'(hex[0]), value);
+          $display("show moving %h %0d then %0d at cycle %0d", hex[0][APB_ADDR_W-1:0], first, value,
+                   cycle);
+          if ((value != first) == hex[1][0]) pass_check();
+          else
+            fail_check($sformatf("moving %h expected %s seen %0d then %0d", hex[0][APB_ADDR_W-1:0],
+                                 hex[1][0] ? "a change" : "no change", first, value));
+        end
+      end
+
       "statcount": begin
         ok = tokens.size() == 2 && parse_dec(tokens[1], number[0]);
         if (!ok) fail_check({"bad line: ", tokens_text(tokens)});
