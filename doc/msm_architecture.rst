@@ -45,7 +45,16 @@ Units
    * - ``bnt_msm_buckets``
      - bucket RAM of K x M points with its empty bitmap
    * - ``bnt_msm_reduce``
-     - segmented running sums, window RAM, combination by doubling
+     - chain and window RAMs, operand select, combination result
+   * - ``bnt_msm_reduce_chains``
+     - choice of one addition a cycle, identity flags, combination by
+       doubling
+   * - ``bnt_msm_reduce_first``
+     - first-level chains of running sums, R and T steps in round-robin
+       order
+   * - ``bnt_msm_reduce_second``
+     - second level of each window: U, V, sum of T, doublings and window
+       result
    * - ``bnt_msm_padd``
      - complete projective point adder, one addition a cycle
    * - ``bnt_mont_mul``
@@ -612,8 +621,10 @@ them has returned. A reduction or combination may only start while
 ``REDUCE_SEGMENTS`` exceeds M or is not a power of 2 up to 32, or when
 ``WINDOW_BITS`` is outside 4 to 12. Assertions check that no addition
 reads a chain RAM entry with an addition pending on it, that every sum
-returns to an entry with one pending, and that the bucket data arrive
-with the addition that asked for them.
+returns to an entry with one pending, that an R or T sum returns to a
+chain with that step in flight, that each window result is written once a
+pass, and that the bucket data arrive with the addition that asked for
+them.
 
 DMA, loader and recoder design
 ------------------------------
