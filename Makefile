@@ -31,8 +31,14 @@ MUL_MSM_BUILDS := 384 64q
 MUL_MODULUS_384 := 0x1a0111ea397fe69a4b1ba7b6434bacd764774b84f38512bf6730d2a0f6b0f6241eabfffeb153ffffb9feffffffffaaab
 MUL_MODULUS_64q := 0x3fffffffffffffc7
 MUL_WIDTH_64q := 64
-MUL_LATENCY_384 := 40
-MUL_LATENCY_64q := 40
+# the MSM engine's multiplier latency is read from its package, and the build stops without it
+MSM_MUL_LATENCY := $(shell sed -n 's/^ *localparam int unsigned MSM_MUL_LATENCY = \([0-9][0-9]*\);.*/\1/p' \
+  rtl/msm/bnt_msm_pkg.sv)
+ifneq ($(words $(MSM_MUL_LATENCY)),1)
+$(error MSM_MUL_LATENCY not found once in rtl/msm/bnt_msm_pkg.sv)
+endif
+MUL_LATENCY_384 := $(MSM_MUL_LATENCY)
+MUL_LATENCY_64q := $(MSM_MUL_LATENCY)
 MUL_384_GENERICS := -GFIELD_W=384 "-GMODULUS=384'h$(subst 0x,,$(MUL_MODULUS_384))" \
   -GLATENCY=$(MUL_LATENCY_384)
 MUL_FILES := rtl/bnt_pkg.sv -F rtl/mont_mul.f dv/mul/bnt_mont_mul_tb.sv
