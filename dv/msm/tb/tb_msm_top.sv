@@ -661,14 +661,14 @@ module tb_msm_top #(
       end
     end
     $display("show reads %h to %h: %0d bursts, at cycles%s", lo, hi, count, cycles);
-    if (count >= low && count <= high) pass_check();
+    if (64'(count) >= low && 64'(count) <= high) pass_check();
     else fail_check($sformatf("arcount %h to %h expected %0d to %0d bursts seen %0d", lo, hi, low,
                               high, count));
   endfunction
 
   function automatic void check_read_peak(longint unsigned min_ids);
     $display("show read_peak %0d bursts, %0d distinct ids", reads_peak, ids_peak);
-    if (ids_peak >= min_ids) pass_check();
+    if (64'(ids_peak) >= min_ids) pass_check();
     else fail_check($sformatf("readpeak: at most %0d read ids in use at once, %0d needed", ids_peak,
                               min_ids));
   endfunction
