@@ -156,15 +156,14 @@ class Generator:
         abort      {"when": "fetch" | "read" | "points" | "lastread" | "accumulated" |
                    "result" | "status", "chunk": n, "pass": n, "idle": cycles,
                    "codes": [outcome, ...], "scalar_reads": [min, max], "acc_passes": n,
-                   "acc_moving": bool}:
-                   write CTRL.ABORT at that moment of the job in flight, wait for its status
-                   write and check it. "lastread" is the last point read of pass "pass", and
-                   "status" meets the status write outstanding, which keeps DONE.
-                   "scalar_reads" bounds the reads of the first scalar beat, so the passes
-                   that started, and "acc_passes" says that every accumulation of that many
-                   passes, and none after them, was issued. "acc_moving" checks just before
-                   the abort whether PERF_ACC_CYCLES still counts, so whether the pass is
-                   still accumulating or draining
+                   "acc_moving": bool}: write CTRL.ABORT at that moment of the job in
+                   flight, wait for its status write and check it. "lastread" is the last
+                   point read of pass "pass", and "status" meets the status write
+                   outstanding, which keeps DONE. "scalar_reads" bounds the reads of the
+                   first scalar beat, so the passes that started, and "acc_passes" says that
+                   every accumulation of that many passes, and none after them, was issued.
+                   "acc_moving" checks just before the abort whether PERF_ACC_CYCLES still
+                   counts, so whether the pass is still accumulating or draining
         abortqueued CTRL.ABORT with the block disabled and a job queued, then enable and
                    finish it
         reset      {"when": as abort, "cycles": n}: reset at that moment, check every register
@@ -196,11 +195,11 @@ class Generator:
     "scalars_page_offset": hex, "irq": 0 | 1, "expect": outcome}. An error rule answers OKAY to
     the first "skip" bursts that touch the item, so a later pass meets it. A page offset places
     the array that far into its 4 KiB page, so that chunks cross the page boundary. Scalars are
-    "random", "zero", "one", "max" (SCALAR_MODULUS - 1), "equal", "binary", "digits" (window digits of
-    2^(c-1), 2^(c-1) + 1, 2^c - 1 and 0), "carry" (the largest carry into the top window), or a
-    list of values. Points are "random", "same", "infinity", "some_infinity" or "pairs" (P and
-    -P with equal scalars). A set value is a scalar name or hex number, or a point "inf",
-    "neg:j" or "copy:j". Expected values come from the model; "expect" is a check of the case
+    "random", "zero", "one", "max" (SCALAR_MODULUS - 1), "equal", "binary", "digits" (window
+    digits of 2^(c-1), 2^(c-1) + 1, 2^c - 1 and 0), "carry" (the largest carry into the top
+    window), or a list of values. Points are "random", "same", "infinity", "some_infinity" or
+    "pairs" (P and -P with equal scalars). A set value is a scalar name or hex number, or a
+    point "inf", "neg:j" or "copy:j". Expected values come from the model; "expect" is a check of the case
     itself and stops generation when the model disagrees.
     """
 
