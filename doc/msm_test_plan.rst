@@ -255,6 +255,17 @@ as parameters: 32 beats at most, descriptor fetches of one beat at
      - ``counter``, ``countermin``, ``stallcheck``
    * - Level of ``o_irq`` against ``IRQ_STATUS & IRQ_ENABLE``
      - ``irq``
+   * - Number of read bursts that touch a range since the last head
+       write, which counts the passes that read an item and the bursts
+       of a chunk split at 4 KiB
+     - ``arcount``
+   * - Most data read bursts and most distinct read IDs outstanding at
+       once, from each AR handshake to the RLAST beat of its burst
+     - ``readpeak``
+   * - Whether ``PERF_ACC_CYCLES`` still counts at a given moment, which
+       tells at the ports whether a pass is accumulating or draining, or
+       has drained
+     - ``moving``
 
 The projective comparison is done in the testbench, because the block's
 representative depends on memory timing. It forms X Z' and X' Z as
@@ -286,8 +297,10 @@ to the script's folder.
      - wait for that many status write responses, or check the count
    * - ``watch r|w LO HI``, ``waitacc COUNT CYCLES``
      - wait for that many bursts that touch the range
-   * - ``err LO HI r|w RESP``, ``errclear``, ``errlog``, ``errfirst DESC INDEX``
-     - error responses on a range, and the check of an AXI_ERROR job
+   * - ``err LO HI r|w RESP [SKIP]``, ``errclear``, ``errlog``,
+       ``errfirst DESC INDEX``
+     - error responses on a range after the first ``SKIP`` bursts that
+       touch it, and the check of an AXI_ERROR job
    * - ``delay LO HI r|w CYCLES``, ``delayclear``
      - added latency on a range
    * - ``guard r|w LO HI``, ``unguard``
@@ -309,6 +322,17 @@ to the script's folder.
      - reset, or reset with an APB write held in its access phase
    * - ``irq LEVEL CYCLES``, ``idle CYCLES``, ``end``
      - wait for the interrupt level, wait, end of script
+   * - ``arclear``, ``arcount LO HI MIN MAX``
+     - clear the log of read bursts, and check how many of them touch
+       the range
+   * - ``readpeak MIN``
+     - at least ``MIN`` distinct read IDs outstanding at once since the
+       last ``arclear``
+   * - ``moving OFF 0|1 GAP``
+     - read a register twice ``GAP`` cycles apart and check whether it
+       changed
+   * - ``cycles LABEL``
+     - show the current cycle
 
 Running the cases
 -----------------
@@ -329,7 +353,9 @@ target.
    * - ``make test-msm-top``
      - ``dv/msm/tests/cases``, every case at ``FIELD_W`` 64, in CI
    * - ``make test-msm-top-384``
-     - ``dv/msm/tests/cases/w384``, the default build on BLS12-381
+     - ``dv/msm/tests/cases/w384``, BLS12-381 at ``FIELD_W`` 384
+   * - ``make test-msm-top-384-ci``
+     - ``MSM_CI_384_CASES`` (``w384/bls_ci_n2``), in CI
    * - ``make test-msm-perf``
      - ``dv/msm/tests/cases/perf``, thousands of points with memory latency
        of 150 cycles and 20% ready stalls
@@ -337,8 +363,9 @@ target.
      - ``MSM_VERILATOR_CASES`` under Verilator
 
 ``MSM_TOP_CASES`` names a subset of the cases of the first two targets.
-Only ``make test-msm-top`` is part of ``make test`` and CI. The full-width
-set takes about 1,100 s of CPU, more than CI can spare. The Verilator
+``make test-msm-top`` and ``make test-msm-top-384-ci`` are part of
+``make test`` and CI. The whole full-width set takes about 1,100 s of CPU,
+more than CI can spare, so CI runs one short full-width case. The Verilator
 target reads its own list of known failures,
 ``dv/msm/known_failures_verilator.txt``, and goes on past a failed
 assertion so that every check is reported.
@@ -395,7 +422,14 @@ passes holds a single window.
      - 10
      - 4
      - 16
-     - ``w384/*``
+     - ``w384/*`` except ``w384/bls_ci_n2``
+   * - full width, short scalars
+     - ``0x1ffffffffe1`` (41 bits, W = 5 in two passes), on BLS12-381 at
+       ``FIELD_W`` 384
+     - 10
+     - 4
+     - 16
+     - ``w384/bls_ci_n2``
 
 Cases
 -----
@@ -503,6 +537,64 @@ before the script is written.
        or DONE
    * - ``abort_idle``
      - abort with no job in flight clears ``CTRL.ENABLE`` only
+   * - ``read_error_scalars_slverr_second_pass``
+     - SLVERR on the scalars of a middle chunk in the second pass (the
+       first pass reads them with OKAY), with a job queued behind it that
+       runs to DONE without a register access
+   * - ``read_error_points_decerr_last_pass``
+     - DECERR on the point of the partial last chunk in the last pass,
+       with a job queued behind it
+   * - ``write_error_result_next_queued``
+     - DECERR on the result write, with a job queued behind it
+   * - ``queue_error_fetch_next_queued``, ``queue_error_status_next_queued``
+     - DECERR on a descriptor fetch and SLVERR on a status write, each
+       with a job queued behind it that is not fetched and writes no
+       status for 300 cycles, then both jobs run in ring order once
+       ``CTRL.ENABLE`` is set
+   * - ``outcomes_back_to_back``
+     - BAD_DESC, NON_CANONICAL, AXI_ERROR (DECERR on a point read) and two
+       DONE jobs, one without the IRQ bit, queued with one head write
+   * - ``abort_queued_before_fetch``
+     - abort with a job in the ring and ``CTRL.ENABLE`` clear, which
+       fetches nothing, writes no status and changes no register, and the
+       job runs to DONE once enabled
+   * - ``abort_first_pass_streaming``
+     - abort in the first pass of 200 points with 150-cycle reads and 20%
+       stalls, 20 cycles after the eleventh chunk's point read, while
+       ``PERF_ACC_CYCLES`` counts, and no second pass read
+   * - ``abort_between_passes_drain``
+     - abort 650 cycles after the first pass's last point read, while
+       ``PERF_ACC_CYCLES`` still counts, and no second pass read
+   * - ``abort_between_passes_reduction``
+     - abort 1,200 cycles after the first pass's last point read, after
+       ``PERF_ACC_CYCLES`` has stopped and before the second pass reads,
+       with ``PERF_ACC_ADDS`` equal to the model's count for the first
+       pass's windows
+   * - ``abort_last_pass_combination``
+     - abort 4,000 cycles after the last pass's last point read, after
+       ``PERF_ACC_CYCLES`` has stopped and with no result write, with
+       ``PERF_ACC_ADDS`` equal to the model's count for every window
+   * - ``abort_status_write``
+     - abort with the status write's response held back, after which the
+       job keeps DONE and its result with one status write, and
+       ``CTRL.ENABLE`` is clear
+   * - ``split_4k_chunks``
+     - points at offsets 0xf80 and 0xc00 of a page and scalars at 0xfc0
+       and 0xf00, so chunks cross 4 KiB boundaries, with exactly two
+       bursts a pass touching the beats on either side of the first
+       boundary inside a chunk, reordered reads and 10% stalls
+   * - ``read_ids_all_in_use``
+     - reads answered after 1,000 cycles with reordering across IDs, and
+       chunks split at 4 KiB, needing all 31 data read IDs outstanding at
+       once (a known failure, see Results)
+   * - ``adder_special_operands``
+     - three jobs with small scalars, so that buckets collide. In the
+       first, placed by hand, one bucket takes P, P, -P and -P from memory
+       and then another point, one takes a point with digits 5 and -5 and
+       then another point, points are doubled, a point and its negation
+       empty a bucket in two windows, and points at infinity lie among
+       them. The second repeats one point with digits 1 to 3 and -1 to
+       -3, and the third has negated pairs with digits 7 and -7
    * - ``queue_error_fetch``, ``queue_error_status``
      - SLVERR and DECERR on descriptor fetches and on status writes,
        ``QERR_INFO``, ``QERR_ADDR``, ``RING_TAIL``, ``STATUS``, the
@@ -540,6 +632,9 @@ before the script is written.
      - points at infinity, and P with -P, on BLS12-381
    * - ``w384/bls_read_error``, ``w384/bls_non_canonical``
      - DECERR on a point read, and x = q with a scalar equal to r
+   * - ``w384/bls_ci_n2``
+     - BLS12-381 with two points and a short scalar modulus on the
+       default windows, the full-width case of CI
    * - ``perf/perf_n4096``, ``perf/perf_n2048_small_windows``
      - cycles of the job, ``PERF_ACC_ADDS`` / ``PERF_ACC_CYCLES`` and
        ``PERF_ADDS`` / ``PERF_CYCLES``, with latency of 150 cycles and 20%
@@ -554,7 +649,7 @@ Coverage of the specification
    * - Section
      - Cases
    * - Parameters
-     - the six builds, ``CAPS``, ``FIELD`` and ``SCALAR`` in every case
+     - the seven builds, ``CAPS``, ``FIELD`` and ``SCALAR`` in every case
    * - Ports, Reset
      - every case (assertions), ``reset_mid_job``, ``reset_first_cycles``
    * - APB slave, Registers
@@ -567,8 +662,8 @@ Coverage of the specification
    * - Memory formats
      - ``n*``, ``noncanon_*``, ``points_infinity``, every result check
    * - Job outcomes
-     - ``noncanon_*``, ``read_error_*``, ``write_error_result``,
-       ``abort_*``, ``bad_desc_*``
+     - ``noncanon_*``, ``read_error_*``, ``write_error_result*``,
+       ``abort_*``, ``bad_desc_*``, ``outcomes_back_to_back``
    * - Ordering
      - every case (traffic checks), ``queue_error_status``
    * - Abort and queue errors
@@ -577,11 +672,99 @@ Coverage of the specification
      - ``interrupt``, every job's check
    * - Memory traffic
      - every case (traffic checks), ``n17_odd`` and ``n15`` (no read past
-       the last item), ``memory_slow_stalls``
+       the last item), ``memory_slow_stalls``, ``split_4k_chunks``,
+       ``read_ids_all_in_use``
    * - Method
-     - ``digits_*``, ``scalars_*``, ``build_*``, ``perf_counters``
+     - ``digits_*``, ``scalars_*``, ``build_*``, ``perf_counters``,
+       ``points_*``, ``point_repeated``, ``adder_special_operands``
    * - Performance
      - ``perf/*``, which report figures and check none against a target
+
+Rules and cases
+~~~~~~~~~~~~~~~
+
+The rules below each need a case of their own, because the traffic checks
+of every case do not reach them. Each outcome code of the Job outcomes
+section is written by at least one case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Cases
+   * - DONE
+     - every ``n*`` case, and the jobs after each error and abort
+   * - NON_CANONICAL
+     - ``noncanon_*``, ``outcomes_back_to_back``
+   * - AXI_ERROR
+     - ``read_error_*``, ``write_error_result*``, ``outcomes_back_to_back``
+   * - ABORTED
+     - ``abort_*`` except ``abort_status_write``, ``abort_idle`` and
+       ``abort_queued_before_fetch``
+   * - BAD_DESC
+     - ``bad_desc_*``, ``outcomes_back_to_back``, ``queue_error_status``
+   * - SLVERR on a descriptor fetch, a queue error
+     - ``queue_error_fetch``, ``interrupt``
+   * - DECERR on a descriptor fetch
+     - ``queue_error_fetch``, ``queue_error_fetch_next_queued``
+   * - SLVERR on a scalar read
+     - ``read_error_scalars_slverr_second_pass``
+   * - DECERR on a scalar read
+     - ``read_error_scalars_decerr``
+   * - SLVERR on a point read
+     - ``read_error_points_slverr``
+   * - DECERR on a point read
+     - ``read_error_points_decerr_last_pass``, ``outcomes_back_to_back``,
+       ``w384/bls_read_error``
+   * - SLVERR and DECERR on the result write
+     - ``write_error_result``, and DECERR with a job queued behind in
+       ``write_error_result_next_queued``
+   * - SLVERR and DECERR on a status write, a queue error
+     - ``queue_error_status``, and SLVERR with a job queued behind in
+       ``queue_error_status_next_queued``
+   * - After an error or an abort the block goes on with the next
+       descriptor
+     - ``read_error_*_pass``, ``write_error_result_next_queued``,
+       ``outcomes_back_to_back``
+   * - After a queue error the block stops fetching, and fetches from
+       ``RING_TAIL`` once enabled
+     - ``queue_error_*``
+   * - Abort before the descriptor fetch
+     - ``abort_queued_before_fetch``, ``abort_idle``
+   * - Abort during the descriptor fetch
+     - ``abort_fetch``
+   * - Abort while the first pass streams in
+     - ``abort_before`` (before any data), ``abort_first_pass_streaming``
+   * - Abort in a later pass
+     - ``abort_during``
+   * - Abort in the drain between passes
+     - ``abort_between_passes_drain``
+   * - Abort during reduction, after a pass has drained and before the
+       next pass reads
+     - ``abort_between_passes_reduction``
+   * - Abort during the combination, after the last pass and before the
+       result write
+     - ``abort_last_pass_combination``, ``abort_after_accumulation`` (the
+       default windows)
+   * - Abort during the result write
+     - ``abort_result_write``
+   * - Abort during the status write
+     - ``abort_status_write``
+   * - Bursts split at 4 KiB, chunks of a pass read in full
+     - ``split_4k_chunks``, ``read_ids_all_in_use``, and every case
+       through the memory model's check
+   * - At most 32 reads outstanding, read data reordered across IDs
+     - every case with reordering through the memory model's check,
+       ``read_ids_all_in_use``
+   * - P + P in the adder
+     - ``point_repeated``, ``adder_special_operands``
+   * - P + (-P) in the adder, through memory and through negative digits
+     - ``points_negated_pairs``, ``adder_special_operands``
+   * - The identity as an operand, after a bucket has cancelled
+     - ``points_negated_pairs``, ``adder_special_operands``
+   * - Points at infinity issue no accumulation
+     - ``points_infinity``, ``adder_special_operands`` (with
+       ``PERF_ACC_ADDS``)
 
 Readings of the specification in the cases
 ------------------------------------------
@@ -612,6 +795,28 @@ Where the specification leaves a choice, the cases take the reading below.
 - A register write that is ignored (ring registers while enabled or busy,
   ``RING_HEAD`` not below ``RING_SIZE``) completes without ``PSLVERR``,
   because only unmapped offsets are given one.
+- An abort that meets the status write outstanding leaves the job with
+  the outcome being written (DONE in ``abort_status_write``) and with one
+  status write, because the status word is written in one write and a job
+  that was already ending keeps its own status.
+- A job whose status write failed has run to its end, so its
+  accumulations count in ``PERF_ACC_ADDS``, and they count again when the
+  job runs again after ``CTRL.ENABLE`` is set.
+- Each beat of a chunk is read by exactly one burst in each pass. A chunk
+  across a 4 KiB boundary therefore gives exactly two bursts a pass that
+  touch the beats on either side of it, wherever else its bursts are
+  split.
+- The specification bounds the reads outstanding at 32 and does not
+  require the block to reach that bound. ``read_ids_all_in_use`` asks
+  for all 31 data read IDs at once to show that the pool can be
+  exhausted, and its failure is not a departure from the specification.
+- The phase of a job at an abort is seen at the ports through the reads
+  of its first scalar beat, one a pass, and through ``PERF_ACC_CYCLES``,
+  which counts from the start of each pass to the end of its drain. The
+  reduction after the last pass and the combination cannot be told apart
+  there, so ``abort_last_pass_combination`` is placed by its cycle count,
+  432 cycles before the result write of the same job run without an
+  abort at the same seed, after the last pass has drained.
 
 Results
 -------
@@ -627,6 +832,47 @@ start state left ``o_axi_awvalid`` and ``o_axi_bready`` high.
 ``memory_slow_stalls`` requires at least 5 AR stall cycles,
 because an earlier run saw 9 against a minimum of 10. The minimum only
 guards against a run too quiet to test the stall counters.
+
+The fifteen cases from ``read_error_scalars_slverr_second_pass`` to
+``adder_special_operands`` in the case table ran on the RTL of this
+revision with ``make test-msm-top`` and ``MSM_TOP_CASES`` naming them, two
+at a time. Fourteen passed, and ``read_ids_all_in_use`` failed as listed
+in ``dv/msm/known_failures.txt`` (240 s of CPU in the runs, 253 s of
+wall-clock time). The 59 cases before them passed again with the
+testbench and case generator of this revision, in two runs of the target
+with ``MSM_TOP_CASES`` naming half of them each (948 s of CPU in the
+runs). The four abort cases of the table below gave the same cycles with
+``SEED`` 2, which changes the random start state. At most 21 data reads, with 21 distinct IDs, were
+outstanding at once while reads took 1,000 cycles and every other point
+chunk was split at 4 KiB, so the 31 data read IDs were never all in use.
+The aborts landed as the table below shows. The last three cases share
+one job of 40 points, whose first pass reads end at cycle 146, whose second
+pass reads start at cycle 1,879, whose last pass reads end at cycle 3,856
+and whose result write starts at cycle 8,301 when it is not aborted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Abort at cycle
+     - ``PERF_ACC_CYCLES`` over 8 cycles
+     - Reads of the first scalar beat
+   * - ``abort_first_pass_streaming``
+     - 990
+     - 716 to 726
+     - 1
+   * - ``abort_between_passes_drain``
+     - 809
+     - 666 to 676
+     - 1
+   * - ``abort_between_passes_reduction``
+     - 1,359
+     - 800 to 800
+     - 1
+   * - ``abort_last_pass_combination``
+     - 7,869
+     - 3,388 to 3,388
+     - 3
 
 Faults found
 ------------
@@ -670,6 +916,12 @@ Not tested
   placed by the script and are not aimed at.
 - Wrap-around of the performance counters.
 - N above a few thousand, and N = 2^26.
+- All 31 data read IDs in use at once, which ``read_ids_all_in_use``
+  aims at and does not reach.
+- An abort inside the drain proper, after the last accumulation of a pass
+  has issued and before it is written, cannot be told at the ports from
+  one during late accumulation. ``abort_between_passes_drain`` lands in
+  one of the two.
 - A job with both a failing burst and a non-canonical item, whose outcome
   is free.
 - Descriptors changed while the block owns them, and overlapping data,
@@ -828,7 +1080,8 @@ Full-width runs
 ~~~~~~~~~~~~~~~
 
 ``make test-msm-top-384`` runs the cases of ``dv/msm/tests/cases/w384``
-on the default build at ``FIELD_W`` 384.
+on BLS12-381 at ``FIELD_W`` 384, each on the default build except
+``bls_ci_n2``.
 
 .. list-table::
    :header-rows: 1
@@ -854,6 +1107,9 @@ on the default build at ``FIELD_W`` 384.
    * - ``bls_read_error``
      - 40, 3
      - 100 and 20 cycles, none
+   * - ``bls_ci_n2``
+     - 2, with scalars whose digits are nonzero in all five windows
+     - 20 and 10 cycles, none
 
 The cases below ran on the RTL of this revision with ``make
 test-msm-top-384``, each passing every check. The counters cover every
@@ -931,3 +1187,14 @@ Performance section of the specification expects.
 passed as well and show no counters. All seven cases of the target passed,
 in two runs of the target with ``MSM_TOP_CASES`` naming three and four of
 them.
+
+``make test-msm-top-384-ci`` runs ``bls_ci_n2`` alone, the one full-width
+case in CI. It passed its 61 checks on the RTL of this revision, in 247 s
+of wall-clock time and 116 s of CPU on a shared machine with a load average
+of about 48. Its job takes 16,019 cycles (``PERF_CYCLES``, with 5,435
+additions). Runs of the same build took about 57 s of CPU with a script
+that ends at once and about 108 s with one that idles for 5,000 cycles
+without a job, so most of the case's time goes to compiling and starting
+the run, and a shorter job would save little. In one run of
+``make test-msm-top-384`` with both cases under the same load,
+``bls_ci_n2`` took 128 s of CPU and ``bls_n1`` on the default build 188 s.
