@@ -427,7 +427,7 @@ Retry queue
 ~~~~~~~~~~~
 
 The queue holds ``QUEUE_DEPTH`` entries (``RETRY_DEPTH``, 32, by default,
-32 to 64 allowed). The order of the entries is kept in a ``bnt_fifo`` of
+2 to 64 allowed, the short queues for the proofs). The order of the entries is kept in a ``bnt_fifo`` of
 slot number, window, bucket and sign, so the head's bucket address is
 available for the busy lookup in the decision cycle. The points (x and y)
 sit in a slot RAM of ``QUEUE_DEPTH`` + 1 entries behind the RAM wrapper. A

@@ -55,8 +55,8 @@ module bnt_msm_sched
   localparam logic [FIELD_W-1:0] Q = MODULUS[FIELD_W-1:0];
   localparam logic [FIELD_W-1:0] R_MOD = FIELD_W'(msm_r_mod(MODULUS, FIELD_W));
 
-  if (QUEUE_DEPTH < 32 || QUEUE_DEPTH > 64) begin : g_depth_check
-    $error("QUEUE_DEPTH %0d is outside 32 to 64", QUEUE_DEPTH);
+  if (QUEUE_DEPTH < 2 || QUEUE_DEPTH > 64) begin : g_depth_check
+    $error("QUEUE_DEPTH %0d is outside 2 to 64", QUEUE_DEPTH);
   end
   if (ADDR_W > PADD_TARGET_W) begin : g_tag_check
     $error("bucket address of %0d bits does not fit the adder tag", ADDR_W);
