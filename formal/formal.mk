@@ -5,16 +5,18 @@ FORMAL_TIMEOUT ?= 1800
 
 # proofs as unit.task, each a task of the unit's script in formal/<unit>
 FORMAL_PROOFS := fifo.depth3 fifo.depth4 fifo.depth16 dma.tags cmdq.ring5 seq.owners seq.any_slot \
-  mul.prefix mul.adder mul.adder_wide mul.leaf mul.tree mul.product mul.low mul.reduce mul.full
+  mul.prefix mul.adder mul.adder_wide mul.leaf mul.tree mul.product mul.low mul.reduce mul.full \
+  sched.queue3 sched.queue4 sched.queue8
 FORMAL_SBY_fifo := fifo.sby
 FORMAL_SBY_dma := dma.sby
 FORMAL_SBY_cmdq := cmdq.sby
 FORMAL_SBY_seq := seq.sby
 FORMAL_SBY_mul := mont_mul.sby
+FORMAL_SBY_sched := sched.sby
 
 # simulations as unit.name, parameters in FORMAL_SIM_PARAMS_<unit>.<name>
 FORMAL_SIMS := fifo.depth3 fifo.depth4 fifo.depth16 dma.onchip4 dma.onchip6 cmdq.ring4 cmdq.ring9 seq.in_order seq.any_slot \
-  mont_mul.w16 mul_parts.w16
+  mont_mul.w16 mul_parts.w16 sched.queue3 sched.queue32
 
 FORMAL_SIM_FILES_fifo := rtl/common/bnt_fifo.sv formal/fifo/bnt_fifo_formal.sv \
   formal/fifo/bnt_fifo_formal_sva.sv formal/fifo/bnt_fifo_formal_tb.sv
@@ -66,6 +68,15 @@ FORMAL_SIM_FILES_mul_parts := rtl/bnt_pkg.sv -F rtl/mont_mul.f \
 FORMAL_SIM_TOP_mul_parts := bnt_mul_parts_formal_tb
 FORMAL_SIM_DUT_mul_parts := bnt_mul_adder bnt_mul_leaf bnt_mul_tree bnt_mul_product bnt_mul_low bnt_mul_reduce
 FORMAL_SIM_PARAMS_mul_parts.w16 :=
+
+FORMAL_SIM_FILES_sched := rtl/bnt_pkg.sv rtl/msm/bnt_msm_pkg.sv rtl/common/bnt_fifo.sv \
+  rtl/common/bnt_ram_1r1w.sv rtl/common/bnt_prefix_adder.sv rtl/msm/bnt_msm_sched.sv \
+  formal/sched/bnt_msm_sched_formal.sv formal/sched/bnt_msm_sched_formal_sva.sv \
+  formal/sched/bnt_msm_sched_formal_tb.sv
+FORMAL_SIM_TOP_sched := bnt_msm_sched_formal_tb
+FORMAL_SIM_DUT_sched := bnt_msm_sched
+FORMAL_SIM_PARAMS_sched.queue3 := -GQUEUE_DEPTH=3 -GZERO_CLASS=1
+FORMAL_SIM_PARAMS_sched.queue32 := -GQUEUE_DEPTH=32
 
 # proofs that need more time than make formal has in CI, run by make formal-long
 FORMAL_LONG := seq.owners
