@@ -1,0 +1,13 @@
+// port list of the register-file macro that holds the scalar RAM, made a cut point in the proof
+module fakeregfile_64x64 (
+    input         rclk,
+    input         wclk,
+    input         ren_in,
+    input  [ 5:0] raddr_in,
+    output [63:0] rdata_out,
+    input         wen_in,
+    input  [ 5:0] waddr_in,
+    input  [63:0] wdata_in,
+    input  [63:0] wmask_in
+);
+endmodule
