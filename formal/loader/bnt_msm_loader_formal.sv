@@ -55,7 +55,7 @@ module bnt_msm_loader_formal
   logic [MSM_INDEX_W-1:0] index;
   logic [FIELD_W-1:0] x;
   logic [FIELD_W-1:0] y;
-  logic inf;
+  logic infinity;
   logic [SCALAR_W-1:0] scalar;
   logic bad_valid;
   logic [MSM_INDEX_W-1:0] bad_index;
@@ -69,7 +69,7 @@ module bnt_msm_loader_formal
   always_ff @(posedge i_clk) begin
     if (!rst_n) reset_count_r <= reset_count_r + 1'b1;
   end
-  assign rst_n   = reset_count_r == 2'(RESET_CYCLES);
+  assign rst_n = reset_count_r == 2'(RESET_CYCLES);
   assign o_rst_n = rst_n;
 
   assign beat = '{
@@ -102,7 +102,7 @@ module bnt_msm_loader_formal
       .o_index      (index),
       .o_x          (x),
       .o_y          (y),
-      .o_inf        (inf),
+      .o_inf        (infinity),
       .o_scalar     (scalar),
       .o_bad_valid  (bad_valid),
       .o_bad_index  (bad_index),
@@ -117,7 +117,7 @@ module bnt_msm_loader_formal
 
   // beats requested and not yet returned, which the DMA returns once each in any order
   logic [CHUNK_SLOTS-1:0][CHUNK_SCALAR_BEATS-1:0] owed_scalars_r;
-  logic [CHUNK_SLOTS-1:0][CHUNK_POINT_BEATS-1:0] owed_points_r;
+  logic [CHUNK_SLOTS-1:0][ CHUNK_POINT_BEATS-1:0] owed_points_r;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
@@ -145,7 +145,9 @@ module bnt_msm_loader_formal
   assign o_env_start = !i_start || (idle && i_n != '0 && i_n <= MSM_N_W'(1 << MSM_LOG_N_MAX));
   assign o_env_beat = !i_beat_valid || (i_beat_points ? owed_points_r[i_beat_slot][i_beat_beat] :
       (32'(i_beat_beat) < CHUNK_SCALAR_BEATS &&
-      owed_scalars_r[i_beat_slot][i_beat_beat[$clog2(CHUNK_SCALAR_BEATS)-1:0]]));
+      owed_scalars_r[i_beat_slot][i_beat_beat[$clog2(
+      CHUNK_SCALAR_BEATS
+  )-1:0]]));
 
   // release order: the k-th item taken since the start has index k, and done means all N
   logic started_r;
@@ -256,8 +258,7 @@ module bnt_msm_loader_formal
     reserved_y[FIELD_W-1:0] = '0;
   end
 
-  assign watched_half = watch_r[0] ? i_beat_data[AXI_DATA_W-1:SCALAR_W] :
-      i_beat_data[SCALAR_W-1:0];
+  assign watched_half = watch_r[0] ? i_beat_data[AXI_DATA_W-1:SCALAR_W] : i_beat_data[SCALAR_W-1:0];
 
   always_ff @(posedge i_clk) begin
     if (!rst_n || i_start) begin
