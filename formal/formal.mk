@@ -6,17 +6,20 @@ FORMAL_TIMEOUT ?= 1800
 # proofs as unit.task, each a task of the unit's script in formal/<unit>
 FORMAL_PROOFS := fifo.depth3 fifo.depth4 fifo.depth16 dma.tags cmdq.ring5 seq.owners seq.any_slot \
   mul.prefix mul.adder mul.adder_wide mul.leaf mul.tree mul.product mul.low mul.reduce mul.full \
-  sched.queue3 sched.queue4 sched.queue8
+  sched.queue3 sched.queue4 sched.queue8 reduce.k1s4 reduce.k2s4 reduce.k4s2 reduce.k2s2t \
+  loader.order loader.bad
 FORMAL_SBY_fifo := fifo.sby
 FORMAL_SBY_dma := dma.sby
 FORMAL_SBY_cmdq := cmdq.sby
 FORMAL_SBY_seq := seq.sby
 FORMAL_SBY_mul := mont_mul.sby
 FORMAL_SBY_sched := sched.sby
+FORMAL_SBY_reduce := reduce.sby
+FORMAL_SBY_loader := loader.sby
 
 # simulations as unit.name, parameters in FORMAL_SIM_PARAMS_<unit>.<name>
 FORMAL_SIMS := fifo.depth3 fifo.depth4 fifo.depth16 dma.onchip4 dma.onchip6 cmdq.ring4 cmdq.ring9 seq.in_order seq.any_slot \
-  mont_mul.w16 mul_parts.w16 sched.queue3 sched.queue32
+  mont_mul.w16 mul_parts.w16 sched.queue3 sched.queue32 reduce.k2s4 reduce.k1s2t loader.w8
 
 FORMAL_SIM_FILES_fifo := rtl/common/bnt_fifo.sv formal/fifo/bnt_fifo_formal.sv \
   formal/fifo/bnt_fifo_formal_sva.sv formal/fifo/bnt_fifo_formal_tb.sv
@@ -77,6 +80,21 @@ FORMAL_SIM_TOP_sched := bnt_msm_sched_formal_tb
 FORMAL_SIM_DUT_sched := bnt_msm_sched
 FORMAL_SIM_PARAMS_sched.queue3 := -GQUEUE_DEPTH=3 -GZERO_CLASS=1
 FORMAL_SIM_PARAMS_sched.queue32 := -GQUEUE_DEPTH=32
+
+FORMAL_SIM_FILES_reduce := rtl/bnt_pkg.sv rtl/msm/bnt_msm_pkg.sv rtl/common/bnt_ram_1r1w.sv \
+  $(addprefix rtl/msm/,$(shell cat rtl/msm/reduce.f)) formal/reduce/bnt_msm_reduce_formal.sv \
+  formal/reduce/bnt_msm_reduce_formal_sva.sv formal/reduce/bnt_msm_reduce_formal_tb.sv
+FORMAL_SIM_TOP_reduce := bnt_msm_reduce_formal_tb
+FORMAL_SIM_DUT_reduce := bnt_msm_reduce
+FORMAL_SIM_PARAMS_reduce.k2s4 :=
+FORMAL_SIM_PARAMS_reduce.k1s2t := -GWINDOWS_PER_PASS=1 -GREDUCE_SEGMENTS=2 -GPRIORITY_T_FIRST=1
+
+FORMAL_SIM_FILES_loader := rtl/bnt_pkg.sv rtl/msm/bnt_msm_pkg.sv rtl/common/bnt_fifo.sv \
+  rtl/common/bnt_ram_1r1w.sv rtl/msm/bnt_msm_loader.sv formal/loader/bnt_msm_loader_formal.sv \
+  formal/loader/bnt_msm_loader_formal_sva.sv formal/loader/bnt_msm_loader_formal_tb.sv
+FORMAL_SIM_TOP_loader := bnt_msm_loader_formal_tb
+FORMAL_SIM_DUT_loader := bnt_msm_loader
+FORMAL_SIM_PARAMS_loader.w8 :=
 
 # proofs that need more time than make formal has in CI, run by make formal-long
 FORMAL_LONG := seq.owners
