@@ -1,15 +1,17 @@
 Bandoneon-NTT formal proofs
 ===========================
 
-Five units are proved with SymbiYosys at small builds: the FIFO, the tag
-pool of the read DMA, the command queue, the buffer ownership of the
-sequencer and the Montgomery multiplier, the last as a chain of proofs that
-meet at cut points. Each proof wraps the unit in a harness that drives it
-from free inputs, keeps its own reference state and computes one flag per
-property, which a small check module asserts. The multiplier harnesses
-assert their properties themselves. Every property is also written as
-concurrent SVA in a bind file, and the same harness runs in the simulator
-under a random testbench that checks those assertions.
+Eight units are proved with SymbiYosys at small builds. Of the NTT engine
+they are the FIFO, the tag pool of the read DMA, the command queue, the
+buffer ownership of the sequencer and the Montgomery multiplier, the last
+as a chain of proofs that meet at cut points. Of the MSM engine they are
+the bucket scheduler, the reducer's chain sequencing and the loader's
+release. Each proof wraps the unit in a harness that drives it from free
+inputs, keeps its own reference state and computes one flag per property,
+which a small check module asserts. The multiplier harnesses assert their
+properties themselves. Every property is also written as concurrent SVA in
+a bind file, and the same harness runs in the simulator under a random
+testbench that checks those assertions.
 
 The proof reader takes immediate assertions and single-expression clocked
 assertions only. The units' own concurrent assertions use implications, so
@@ -20,7 +22,9 @@ registers by hierarchical name where a property concerns internal state
 response held by the command queue, the sequencer's early finish and
 abort flush, which give buffers back without a port event, and the FIFO's
 pointers and storage). The multiplier harnesses read the nets at their
-cut points and the levels of the compressor tree.
+cut points and the levels of the compressor tree. The MSM harnesses read
+the internal state that makes their properties inductive, listed under MSM
+engine proofs below.
 
 Properties
 ----------
@@ -124,6 +128,94 @@ reset, the reset cycle included.
      - see Multiplier proof chain
      - smtbmc bitwuzla
      - ``mul_bound``, ``mul_identity``, ``mul_latency``
+   * - ``sched_one_per_bucket``: a bucket is read only while no
+       accumulation into it is in flight between its read and its
+       write-back, and never in the cycle of its write. Every addition
+       enters the adder two cycles after its bucket read, with that
+       bucket's tag, the bucket data as ``i_p1`` and Z = R mod q
+     - ``bnt_msm_sched``, ``FIELD_W`` 4, ``MODULUS`` 13, ``WINDOW_BITS`` 2,
+       ``WINDOWS_PER_PASS`` 2 (4 buckets), ``QUEUE_DEPTH`` 3, 4 and 8
+     - proved unbounded
+     - smtbmc bitwuzla k-induction, depth 4
+     - ``sched_read_free``, ``sched_add_aligned``
+   * - ``sched_once``: for a symbolic class of items (bucket address, x,
+       and y after the sign of the digit), the additions of the class never
+       outnumber the items of the class taken in, and ``o_idle`` is high only
+       when every item taken in has been issued. Every item is therefore
+       issued exactly once, with its own point and sign
+     - ``bnt_msm_sched``, as above
+     - proved unbounded
+     - as above
+     - ``sched_class_held``, ``sched_idle_empty``
+   * - ``sched_wait``: a retry entry whose bucket stays free waits at most
+       2 ``QUEUE_DEPTH`` - 3 cycles and issues in the next, and the input
+       item whose bucket stays free waits at most ``QUEUE_DEPTH`` cycles
+       (see Scheduler wait bound)
+     - ``bnt_msm_sched``, as above
+     - proved unbounded
+     - as above
+     - ``sched_queue_wait``, ``sched_stream_wait``
+   * - ``sched_state``: the items held equal the input FIFO, retry queue and
+       issue stages, class by class, the queue entries hold distinct slots
+       and the free bitmap is their complement, and the busy bitmap marks
+       exactly the buckets between decision and write-back
+     - ``bnt_msm_sched``, as above
+     - proved unbounded
+     - as above
+     - ``sched_held_count``
+   * - ``reduce_read_settled``: no read of chain RAM A, B or C or of the
+       window RAM hits an entry on which an addition is pending, from the
+       operand stage of the addition that writes the entry until its sum
+       returns, and no two additions are pending on one entry
+     - ``bnt_msm_reduce``, ``FIELD_W`` 4, ``WINDOW_BITS`` 4,
+       ``SCALAR_MODULUS`` 251 (3 windows), ``WINDOWS_PER_PASS`` and
+       ``REDUCE_SEGMENTS`` of 1 and 4, 2 and 4, 4 and 2, and 2 and 2 with
+       ``PRIORITY_T_FIRST``
+     - proved unbounded
+     - smtbmc bitwuzla k-induction, depth 4
+     - ``reduce_read_a_settled``, ``reduce_read_b_settled``,
+       ``reduce_read_c_settled``, ``reduce_read_window_settled``
+   * - ``reduce_chain_order``: from every start, the additions of each
+       first-level chain alternate R, T, R, T beginning with R, and those of
+       each window's U, V chain alternate U, V beginning with U, so a chain
+       issues its next R only after the T that reads the current R
+     - ``bnt_msm_reduce``, as above
+     - proved unbounded
+     - as above
+     - ``reduce_r_after_t``, ``reduce_u_after_v``, and in simulation only
+       ``reduce_pass_complete`` (no T or V owed when a pass ends)
+   * - ``reduce_state``: the busy, owed and step flags of the first-level
+       chains, the second level and the combination match the additions in
+       the read and operand stages and the pending entries
+     - ``bnt_msm_reduce``, as above
+     - proved unbounded
+     - as above
+     - none
+   * - ``loader_order``: the k-th item taken since a start has index k and
+       k is below N, and ``o_done`` means that all N items were taken
+     - ``bnt_msm_loader``, ``FIELD_W`` 8, ``MODULUS`` 251,
+       ``SCALAR_MODULUS`` 241, every N from 1 to 2^26
+     - proved unbounded
+     - smtbmc bitwuzla k-induction, depth 3
+     - ``loader_release_order``, ``loader_done_all``
+   * - ``loader_state``: the release counters, the read stage and the
+       output queue hold consecutive indices from the count taken, and no
+       more items are in flight than were issued
+     - ``bnt_msm_loader``, as above
+     - proved unbounded
+     - as above
+     - ``loader_issued_held``
+   * - ``loader_lowest_bad``: for a symbolic watched index taken at each
+       start, a report of that index means that all its beats arrived
+       without an error response and that it offends, with the reported
+       point and scalar flags; a report of a higher index means that it was
+       clean; no item at or after an offending or failed item is released;
+       and ``o_done`` means that the watched item, if below N, was clean
+     - ``bnt_msm_loader``, as above
+     - bounded, depth 16
+     - smtbmc bitwuzla
+     - ``loader_report_watched``, ``loader_report_lowest``,
+       ``loader_stop_at_bad``, ``loader_done_clean``
 
 In the command queue harness a fourth job in flight first becomes possible
 at step 25 (found with the deliberate bug below), so the bound of 28 covers
@@ -299,11 +391,80 @@ multiplier and the 64-bit build of the MSM test prime are checked in
 simulation against the same model alone (``make test-mul-384`` and
 ``make test-mul-64q``).
 
+MSM engine proofs
+-----------------
+
+The MSM harnesses replace the point adder by the set of additions in
+flight. An addition joins the set when it enters the adder, and its sum may
+return in any later cycle, in any order, exactly once, one sum a cycle.
+Sums of the other unit's tag kinds pass by in the other cycles. The
+engine's adder returns every sum exactly ``PADD_LATENCY`` cycles after its
+addition, which is one of these behaviours, so the proofs hold for every
+adder latency. Bucket data arrive ``BUCKET_RD_LATENCY`` cycles after the
+read with free contents, and the outputs of the reducer's chain RAMs and of
+the loader's coordinate and scalar RAMs are cut points, because no property
+depends on the values that they hold. The simulations use an adder of
+exactly ``PADD_LATENCY`` cycles, as the units' own assertions require.
+
+The scheduler's class argument needs no tag in the design. The class is a
+symbolic constant (bucket address, x and y after the sign), the harness
+counts the items of the class taken in and the additions of the class that
+leave, and the proof holds for every class, so the additions are the items
+taken in, each once, with its own point. The scheduler harness reads the
+input FIFO, the retry queue with its slot RAM and free bitmap, the busy
+bitmap, the three issue stages and the decision signals. The reducer
+harness reads the reducer's RAM read ports, its operand stage and the flags
+of ``bnt_msm_reduce_first``, ``bnt_msm_reduce_second`` and
+``bnt_msm_reduce_chains``, and the loader harness reads the release
+registers, the read stage and the output queue.
+
+Scheduler wait bound
+~~~~~~~~~~~~~~~~~~~~
+
+Let Q be ``QUEUE_DEPTH``. In every cycle in which a retry entry waits with
+its bucket free, the retry head issues, or the blocked head moves to the
+tail, or an input item is pushed behind the blocked head into a queue that
+is not full (a stall). The first two move the entry one place up. A stall
+needs a free place, and only a head issue without a push frees one. With a
+entries ahead of the entry in a queue of n entries, the entry reaches the
+head after a moves and at most (Q - n) + (a - 1) stalls, because the move
+that brings it to the head cannot be followed by a stall, since the entry
+then issues at once. With a at most n - 1 and n at most Q, the entry waits
+at most 2Q - 3 cycles and issues in the next. An input item whose bucket
+is free waits only while the retry head issues, no item is pushed in such
+a cycle, and the queue shrinks by one each time, so the item waits at most
+Q cycles.
+
+The harness counts the consecutive cycles in which the watched entry, or
+the head of the input FIFO, waits with its bucket free and restarts the
+count when the bucket is busy. Entries of one bucket thus take turns
+without a bound on each, while the bucket itself never idles. The proofs
+hold for Q of 3, 4 and 8. A bounded search at Q = 3 found waits of exactly
+3 cycles in the queue and 3 at the input, so both bounds are reached. At
+the engine's Q of 32 the bounds are 61 and 32 cycles, which the argument
+gives but no proof checks, because the k-induction step at 32 had not
+finished after 10 minutes.
+
+Loader bound
+~~~~~~~~~~~~
+
+``loader.order`` proves the release order for every N and every order of
+beats. ``loader.bad`` is bounded at depth 16, which covers a pass start,
+the first chunk's requests and the beats of its first few items in any
+order, with errors and aborts, so that the first three or four items are
+checked and released or reported. It does not reach a second chunk or the
+reuse of a slot, which need at least 40 beats at one beat a cycle. The
+checks of later chunks are covered by the simulation of the same harness
+and by ``make test-msm-stream``. A depth of 20 took more than 6 minutes of
+CPU time under load and was stopped.
+
 Environments
 ------------
 
-Each harness gives the unit a legal environment by construction, so the
-proofs use no assumptions.
+The NTT harnesses give their unit a legal environment by construction,
+so their proofs use no assumptions. The MSM harnesses drive every input
+freely and keep only the rules that the unit's neighbours guarantee, as
+assumptions named after the rule.
 
 The FIFO environment pushes only when the FIFO is not full or pops in the
 same cycle, and pops only when it is not empty. One pushed entry at a time
@@ -334,6 +495,26 @@ held from the request that first writes it until the store has read it (a
 scratchpad buffer) or the job's compute is done (a twiddle buffer), or until
 the job fails early or is flushed.
 
+The scheduler takes any item in any cycle, under the recoder's rule
+``recoder_window_in_pass`` (the window is below ``WINDOWS_PER_PASS``).
+Items may change while not taken, and y is free, so the negation is
+checked modulo 2^``FIELD_W``. Sums follow ``adder_returns_issued``: a
+sum of kind ``PADD_ACCUMULATE`` returns only for an addition in the adder,
+and no other sum leaves in the same cycle.
+
+The reducer's controller follows ``controller_starts_idle``: a reduction
+or a combination starts only while ``o_idle`` is high, never both at
+once, and a reduction only on a pass with windows. ``i_abort`` is free,
+and sums follow ``adder_returns_issued`` with the kind of their addition.
+
+The loader's controller follows ``controller_starts_idle``: a pass starts
+only while ``o_idle`` is high, with N from 1 to 2^26 and any base
+addresses. The DMA follows ``dma_beat_requested``: a beat comes only for a
+beat of a request that has been accepted and has not yet returned, so
+every beat returns once, in any order and at any time after its request,
+with free data and a free error bit. The DMA's and the recoder's readies
+and ``i_abort`` are free.
+
 Running
 -------
 
@@ -353,7 +534,10 @@ machine its wall time is expected to come close to the longest CPU time in
 it, that of ``seq.any_slot`` (165 and 178 seconds in two runs). The rows of
 ``mul.adder``, ``mul.adder_wide`` and ``mul.product`` were measured after
 their harnesses changed, one proof at a time, with a load average of about 17 on the
-machine.
+machine. The MSM rows were measured two proofs at a time with a load
+average of about 45, and their CPU time is the user time that
+``/usr/bin/time`` reports, 348 seconds in all, of which ``loader.bad``
+takes 166.
 
 .. list-table::
    :header-rows: 1
@@ -422,6 +606,22 @@ machine.
      - bounded, depth 36
      - 73
      - 36
+   * - ``sched.queue3``, ``sched.queue4``, ``sched.queue8``
+     - k-induction, depth 4
+     - 8, 8, 57
+     - 7, 7, 23
+   * - ``reduce.k1s4``, ``reduce.k2s4``, ``reduce.k4s2``, ``reduce.k2s2t``
+     - k-induction, depth 4
+     - 17, 49, 121, 36
+     - 8, 27, 65, 18
+   * - ``loader.order``
+     - k-induction, depth 3
+     - 56
+     - 27
+   * - ``loader.bad``
+     - bounded, depth 16
+     - 339
+     - 166
 
 ``make formal-sim`` runs the harnesses under their random testbenches
 (20,000 cycles each) with the twins bound in. Each run also fails when it
@@ -446,6 +646,14 @@ never three jobs in flight.
    * - multiplier parts
      - the harnesses of ``mul.prefix`` to ``mul.reduce``, ``FIELD_W`` 16,
        with the adds of ``mul.adder`` and ``mul.adder_wide`` in one harness
+   * - scheduler
+     - ``QUEUE_DEPTH`` 3 with a class of y = 0, and ``QUEUE_DEPTH`` 32
+   * - reducer
+     - ``WINDOWS_PER_PASS`` 2 and ``REDUCE_SEGMENTS`` 4, and 1 and 2 with
+       ``PRIORITY_T_FIRST``
+   * - loader
+     - ``FIELD_W`` 8, passes of 1 to 300 items with one offender of five
+       kinds and read errors
 
 The twins were shown to fail on broken copies of the RTL, made by hand in a
 build folder. These are deliberate test bugs and none of them is in the
@@ -522,6 +730,50 @@ project.
      - operand register b loaded from ``i_a``
      - ``mul_identity``
      - ``mul.full`` fails at step 35
+   * - ``bnt_msm_sched``
+     - retry head issued without looking at its busy bit
+     - ``sched_read_free``, ``sched_class_held``, ``sched_held_count``
+     - ``sched_one_per_bucket`` and ``sched_state`` fail at step 6
+   * - ``bnt_msm_sched``
+     - slot of a push left marked free
+     - ``sched_idle_empty``
+     - ``sched_state`` fails at step 5, and without it ``sched_once`` at
+       step 11
+   * - ``bnt_msm_sched``
+     - input item pushed into a full retry queue
+     - ``sched_held_count``, ``sched_idle_empty``, ``sched_queue_wait``
+     - ``sched_state`` fails at step 8, and without it ``sched_once`` at
+       step 12
+   * - ``bnt_msm_sched``
+     - blocked head never moved to the tail
+     - ``sched_queue_wait``
+     - ``sched_state`` fails at step 9, and without it ``sched_wait`` at
+       step 12
+   * - ``bnt_msm_sched``
+     - y = 0 of a negative digit replaced by q
+     - ``sched_idle_empty`` (in the run whose class has y = 0)
+     - ``sched_once`` fails at step 6
+   * - ``bnt_msm_reduce_first``
+     - next R step allowed before the T step that reads the current R
+     - ``reduce_r_after_t``, ``reduce_read_a_settled``
+     - ``reduce_chain_order`` fails at step 10 without ``reduce_state``
+   * - ``bnt_msm_reduce_first``
+     - T step allowed while its R step is in flight
+     - ``reduce_r_after_t``, ``reduce_read_a_settled``
+     - ``reduce_read_settled`` fails at step 8 without ``reduce_state``
+   * - ``bnt_msm_reduce_second``
+     - next U step allowed before the V step that reads the current U
+     - ``reduce_u_after_v``, ``reduce_read_c_settled``
+     - k-induction no longer closes (``reduce_state``); a bounded search
+       without it did not reach the second level within 10 minutes
+   * - ``bnt_msm_loader``
+     - a point at infinity with a nonzero y not taken as offending
+     - ``loader_stop_at_bad``, ``loader_done_clean``
+     - ``loader_lowest_bad`` fails at step 11
+   * - ``bnt_msm_loader``
+     - items after an offending item not dropped
+     - ``loader_release_order``
+     - ``loader_order`` fails at step 13 without ``loader_state``
 
 Known issues
 ------------
@@ -546,3 +798,23 @@ Known issues
 * Status write errors and ``i_ring_reset`` are outside the command queue
   environment, because a failed status write makes its job run again and
   write its status a second time.
+
+* ``loader.bad`` is bounded at depth 16, which reaches only the first
+  three or four items of a pass, so the report of the lowest offender in a
+  later chunk and after the reuse of a slot rests on simulation. The
+  release order is proved for every N.
+
+* The scheduler's wait bounds are proved at ``QUEUE_DEPTH`` 3, 4 and 8.
+  The engine's depth of 32 is covered by the argument under Scheduler wait
+  bound and by simulation, because the k-induction step at 32 did not
+  finish in 10 minutes.
+
+* The reducer proofs read the flags of ``bnt_msm_reduce_first``,
+  ``bnt_msm_reduce_second`` and ``bnt_msm_reduce_chains`` and the
+  reducer's RAM read ports by name, so a rename there must follow into
+  the harness. ``reduce_pass_complete`` is checked in simulation only.
+
+* The MSM proofs run at 4-bit and 8-bit fields, and the scheduler's
+  negation q - y is checked at 4 bits only. The MSM harnesses compare the
+  loader's checks with their own reading of the interface specification's
+  canonical rules, written in the harness.

@@ -659,6 +659,39 @@ the current one.
 The non-canonical kinds passed as the only job after reset
 (``noncanon_first_*``) throughout.
 
+Proofs
+------
+
+Three units have proofs at small builds, each property also run as an
+assertion in a random testbench (``make formal``, ``make formal-sim``).
+They are described in the Bandoneon-NTT formal proofs, section MSM engine
+proofs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Proved
+     - Kind
+   * - scheduler
+     - one accumulation per bucket between read and write-back, every item
+       issued exactly once with its own point, a retry entry with a free
+       bucket issued within 2 ``QUEUE_DEPTH`` - 2 cycles and an input item
+       within ``QUEUE_DEPTH`` + 1
+     - unbounded, ``QUEUE_DEPTH`` 3, 4 and 8
+   * - reducer
+     - no chain RAM read of an entry with an addition pending, R after T
+       in every chain and U after V in every window
+     - unbounded, four builds of ``WINDOWS_PER_PASS`` and
+       ``REDUCE_SEGMENTS``
+   * - loader
+     - release in index order, each item once, ``o_done`` after all N
+     - unbounded, every N
+   * - loader
+     - the lowest offending index reported, nothing released at or after
+       an offending or failed item
+     - bounded, depth 16 (the first items of a pass)
+
 Not tested
 ----------
 
@@ -669,7 +702,8 @@ Not tested
   and a ``PERF_CTRL`` clear in the same cycle as an increment, cannot be
   placed by the script and are not aimed at.
 - Wrap-around of the performance counters.
-- N above a few thousand, and N = 2^26.
+- N above a few thousand, and N = 2^26, at the top level. The loader's
+  release order is proved for every N up to 2^26.
 - A job with both a failing burst and a non-canonical item, whose outcome
   is free.
 - Descriptors changed while the block owns them, and overlapping data,
