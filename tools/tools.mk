@@ -78,3 +78,4 @@ MSM_TOP_VLT_BUILD = $(VERILATOR) --binary --timing --assert -Wno-fatal -O2 \
 # an assertion failure is counted and the run goes on, so that every check is reported
 MSM_TOP_VLT_RUN = {build}/Vtb_msm_top +verilator+seed+{seed} +verilator+rand+reset+2 \
   +verilator+error+limit+100 +script={script} +max_cycles={max_cycles}
+SYNTH_REPORT = $(PYTHON) tools/synth_report.py
