@@ -73,7 +73,7 @@ include $(sort $(wildcard dv/msm/*/*.mk))
 REQUIRED_TOOLS := $(SIM_TOOL) $(SYNTH_TOOL) $(VERILATOR) $(SLANG) $(VERIBLE_FORMAT) $(PYTHON) $(CC)
 
 .PHONY: all check check-tools lint lint-format format elab test test-model test-units test-mul test-top test-verilator \
-  test-macros test-agen-macros test-release synth synth-mul synth-mul-384 synth-lane synth-reduced equiv gls \
+  test-macros test-agen-macros test-release synth synth-mul synth-mul-384 synth-lane synth-msm synth-reduced equiv gls \
   gls-synth mutants mutants-seek clean
 
 all: lint elab test
@@ -304,6 +304,9 @@ synth-mul-384: export SYNTH_SDC := syn/bnt_mont_mul.sdc
 synth-mul-384: export SYNTH_OUT := $(BUILD)/synth/bnt_mont_mul_384
 synth-mul-384: export SYNTH_PARAMS := FIELD_W=384 MODULUS=384'h$(subst 0x,,$(MUL_MODULUS_384)) \
   LATENCY=$(MUL_LATENCY_384)
+# the timing model of the multiplier at its boundary, for the MSM engine's top level
+MSM_MUL_MODEL := $(BUILD)/synth/bnt_mont_mul_384/bnt_mont_mul.lib
+synth-mul-384: export SYNTH_MODEL := $(MSM_MUL_MODEL)
 synth-lane: export SYNTH_TOP := bnt_lane
 synth-lane: export SYNTH_FILES := $(BUILD)/synth/lane.f
 synth-lane: export SYNTH_SDC := syn/bnt_lane.sdc
@@ -327,6 +330,36 @@ synth-lane:
 	printf '%s\n' '$(CURDIR)/rtl/bnt_pkg.sv' '-F $(CURDIR)/rtl/mont_mul.f' \
 	  $(addprefix $(CURDIR)/rtl/lane/,bnt_lane_delay.sv bnt_lane_addsub.sv bnt_lane.sv) > $(SYNTH_FILES)
 	$(SYNTH) 2>&1 | tee $(SYNTH_OUT)/synth.log; exit $${PIPESTATUS[0]}
+
+# The MSM engine at full width: the twelve 384-bit multipliers of its adder would make the flat
+# design millions of cells, so the multiplier is synthesized once by synth-mul-384, and the rest
+# of the top level takes it as a black box timed by that run's model of its registered boundary.
+MSM_SYNTH_OUT := $(BUILD)/synth/bnt_msm_top
+# endpoints within this slack in ps are listed by unit
+MSM_REPORT_SLACK ?= 100
+
+synth-msm: private export SYNTH_TOP := bnt_msm_top
+synth-msm: private export SYNTH_FILES := rtl/msm.f
+synth-msm: private export SYNTH_SDC := syn/bnt_msm_top.sdc
+synth-msm: private export SYNTH_OUT := $(MSM_SYNTH_OUT)
+synth-msm: private export SYNTH_DEFINES := BNT_RAM_MACROS
+synth-msm: private export SYNTH_BLACKBOXES := bnt_mont_mul
+synth-msm: private export SYNTH_LIBS := $(ASAP7_SLOW_LIBS)
+synth-msm: private export SYNTH_MACRO_LIBS := $(ASAP7_MACRO_LIBS) $(MSM_MUL_MODEL)
+synth-msm: private export SYNTH_DONT_USE := $(ASAP7_DONT_USE)
+synth-msm: private export SYNTH_THREADS := $(JOBS)
+synth-msm: private export SYNTH_ENDPOINT_SLACK := $(MSM_REPORT_SLACK)
+# the report is written before the slack is judged, so that a miss is reported in full
+synth-msm: private export SYNTH_SLACK_CHECK := 0
+
+synth-msm: synth-mul-384
+	mkdir -p $(SYNTH_OUT)
+	$(SYNTH) 2>&1 | tee $(SYNTH_OUT)/synth.log; exit $${PIPESTATUS[0]}
+	$(SYNTH_REPORT) --out $(SYNTH_OUT) --top $(SYNTH_TOP) --box bnt_mont_mul=$(BUILD)/synth/bnt_mont_mul_384 \
+	  > $(SYNTH_OUT)/report.txt
+	cat $(SYNTH_OUT)/report.txt
+	awk '{ if ($$1 < 0) { print "synth-msm: worst setup slack " $$1 " ps, the clock is missed"; exit 1 } }' \
+	  $(SYNTH_OUT)/slack.txt
 
 MUTANT_ARGS = --build $(BUILD)/mutants --jobs $(MUTANT_JOBS) --sim-run "$(TOP_SIM_RUN)" \
   --compile-error '$(SIM_COMPILE_ERROR)'
