@@ -260,6 +260,9 @@ module tb_msm_top #(
   bit guard_write[$];
   len_t write_lens[$];
   int unsigned write_beat = 0;
+  // AXI lets a write beat arrive before its address, so such beats wait here for their burst
+  strb_t early_strbs[$];
+  bit early_lasts[$];
   bit job_in_flight = 1'b0;
   int unsigned results_open = 0;
   localparam int REPORTED_TRAFFIC_ERRORS = 8;
@@ -270,13 +273,28 @@ module tb_msm_top #(
     if (traffic_errors++ < REPORTED_TRAFFIC_ERRORS) $display("tb: cycle %0d: %s", cycle, detail);
   endfunction
 
+  // a write beat against the oldest burst whose beats are not all seen
+  function automatic void check_write_beat(strb_t strb, bit last);
+    strb_t expect_strb = write_lens[0] == '0 ? MSM_STRB_STATUS : STRB_ALL;
+    if (strb != expect_strb)
+      traffic_error($sformatf("write beat %0d of a %0d-beat burst with strobes %h", write_beat,
+                              write_lens[0] + 1, strb));
+    if (last) begin
+      void'(write_lens.pop_front());
+      write_beat = 0;
+    end else begin
+      write_beat++;
+    end
+  endfunction
+
   always @(posedge clk) begin
     bit in_ring;
     bit status;
-    strb_t expect_strb;
     if (!rst_n) begin
       write_lens.delete();
       write_beat = 0;
+      early_strbs.delete();
+      early_lasts.delete();
       job_in_flight = 1'b0;
       results_open = 0;
     end else begin
@@ -320,19 +338,15 @@ module tb_msm_top #(
         end
         write_lens.push_back(axi_awlen);
         if (!status) results_open++;
+        while (early_strbs.size() > 0 && write_lens.size() > 0)
+          check_write_beat(early_strbs.pop_front(), early_lasts.pop_front());
       end
       if (axi_wvalid && axi_wready) begin
         if (write_lens.size() > 0) begin
-          expect_strb = write_lens[0] == '0 ? MSM_STRB_STATUS : STRB_ALL;
-          if (axi_wstrb != expect_strb)
-            traffic_error($sformatf("write beat %0d of a %0d-beat burst with strobes %h",
-                                    write_beat, write_lens[0] + 1, axi_wstrb));
-          if (axi_wlast) begin
-            void'(write_lens.pop_front());
-            write_beat = 0;
-          end else begin
-            write_beat++;
-          end
+          check_write_beat(axi_wstrb, axi_wlast);
+        end else begin
+          early_strbs.push_back(axi_wstrb);
+          early_lasts.push_back(axi_wlast);
         end
       end
     end
