@@ -320,17 +320,32 @@ module bnt_msm_loader
   logic [SCALAR_ENTRIES-1:0] scalar_arrived_r;
   logic [OCCUPANCY_W-1:0] occupancy_r;
   logic [ITEM_W-1:0] rel_item;
+  logic [ITEM_W-1:0] next_item;
   logic [CHUNK_SLOT_W-1:0] rel_slot;
-  logic rel_ready;
+  logic item_arrived;
+  logic next_arrived;
+  logic rel_ready_r;
   logic issue;
   logic slot_done;
 
   assign rel_item = rel_index_r[ITEM_W-1:0];
+  assign next_item = rel_next_r[ITEM_W-1:0];
   assign rel_slot = rel_item[ITEM_W-1:SLOT_ITEM_W];
-  assign rel_ready = x_arrived_r[rel_item] && y_arrived_r[rel_item] &&
+  assign item_arrived = x_arrived_r[rel_item] && y_arrived_r[rel_item] &&
       scalar_arrived_r[rel_item[ITEM_W-1:1]];
-  assign issue = pass_active_r && !aborting_r && !stopped_r && rel_more_r && rel_ready &&
+  assign next_arrived = x_arrived_r[next_item] && y_arrived_r[next_item] &&
+      scalar_arrived_r[next_item[ITEM_W-1:1]];
+  assign issue = pass_active_r && !aborting_r && !stopped_r && rel_more_r && rel_ready_r &&
       occupancy_r < OCCUPANCY_W'(OUT_DEPTH);
+
+  // The arrival of the item released next is registered, for the current index or, after an
+  // issue, the next one, to keep the 128-bit selects off the issue fan-out. An item whose last
+  // beat is checked in this cycle is released a cycle later. The slot that a done item clears
+  // is never the slot of either index, so a registered arrival cannot be stale.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) rel_ready_r <= 1'b0;
+    else rel_ready_r <= issue ? next_arrived : item_arrived;
+  end
   assign slot_done = issue && (rel_item[SLOT_ITEM_W-1:0] == '1 || rel_last_r);
 
   always_ff @(posedge i_clk) begin
@@ -587,6 +602,10 @@ module bnt_msm_loader
 
   a_beat_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_beat_valid |-> outstanding_r != '0);
+
+  a_ready_arrived :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rel_ready_r && rel_more_r && !i_start |-> item_arrived);
 
   a_release_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
