@@ -51,6 +51,8 @@ module bnt_msm_queue
 );
 
   localparam int unsigned DESC_SHIFT = $clog2(MSM_DESC_BYTES);
+  localparam int unsigned INDEX_TOP = DESC_SHIFT + RING_IDX_W;
+  localparam int unsigned BASE_HIGH_W = AXI_ADDR_W - INDEX_TOP;
 
   typedef enum logic [2:0] {
     QUEUE_IDLE,
@@ -80,6 +82,9 @@ module bnt_msm_queue
   logic                         desc_error;
   logic                         status_error;
   logic                         job_fire;
+  logic        [   RING_IDX_W:0] desc_low;
+  logic        [BASE_HIGH_W-1:0] base_high_next_r;
+  logic        [ AXI_ADDR_W-1:0] desc_addr;
 
   // fetch at the tail while the ring holds a job and none is in flight
   assign fetch_go = state_r == QUEUE_IDLE && i_enable && tail_r != i_ring_head && !i_ring_reset;
@@ -87,6 +92,21 @@ module bnt_msm_queue
   assign status_error = i_status_done && i_status_resp != AXI_RESP_OKAY;
   assign job_fire = o_job_valid && i_job_ready;
   assign ring_wrap = tail_r + RING_IDX_W'(1) == i_ring_size;
+
+  // The descriptor address adds the tail to the ring base below bit INDEX_TOP and takes the base
+  // above it, or that part plus one, which is registered a cycle ahead. The base changes only
+  // while the queue is disabled and idle, and enabling it takes a later access, so the
+  // registered sum is never stale when a fetch starts.
+  always_ff @(posedge i_clk) begin
+    base_high_next_r <= i_ring_base[AXI_ADDR_W-1:INDEX_TOP] + 1'b1;
+  end
+
+  assign desc_low = {1'b0, i_ring_base[INDEX_TOP-1:DESC_SHIFT]} + {1'b0, tail_r};
+  assign desc_addr = {
+    desc_low[RING_IDX_W] ? base_high_next_r : i_ring_base[AXI_ADDR_W-1:INDEX_TOP],
+    desc_low[RING_IDX_W-1:0],
+    i_ring_base[DESC_SHIFT-1:0]
+  };
 
   always_comb begin
     state_nxt  = state_r;
@@ -161,7 +181,7 @@ module bnt_msm_queue
       abort_r  <= abort_nxt;
       status_r <= status_nxt;
       if (state_r == QUEUE_IDLE) begin
-        desc_addr_r <= addr_add(i_ring_base, AXI_ADDR_W'(tail_r) << DESC_SHIFT);
+        desc_addr_r <= desc_addr;
       end
       if (state_r == QUEUE_DESC) desc_bad_r <= msm_desc_bad(i_desc_data);
       if (state_r == QUEUE_DESC) irq_r <= i_desc_data[MSM_DESC_CTRL_LSB+MSM_CTRL_IRQ_BIT];
@@ -225,6 +245,10 @@ module bnt_msm_queue
       o_job_valid && !i_job_ready |=> o_job_valid && $stable(
       o_job
   ));
+
+  a_desc_addr_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fetch_go |-> desc_addr == addr_add(i_ring_base, AXI_ADDR_W'(tail_r) << DESC_SHIFT));
 
   a_tail_in_ring :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
