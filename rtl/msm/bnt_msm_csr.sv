@@ -152,6 +152,7 @@ module bnt_msm_csr
   logic [              31:0] perf_jobs_r;
   logic [STALL_CHANNELS-1:0] stall;
   logic [STALL_CHANNELS-1:0] stall_r;
+  logic                      retry_r;
   logic [ PERF_COUNTERS-1:0] perf_inc;
   logic [        PERF_W-1:0] perf_value      [PERF_COUNTERS];
   logic                      abort_r;
@@ -162,6 +163,8 @@ module bnt_msm_csr
   logic                      mapped;
   logic [    APB_ADDR_W-1:0] word;
   logic [    APB_DATA_W-1:0] read_data;
+  logic [    APB_DATA_W-1:0] read_data_r;
+  logic                      read_mapped_r;
   logic                      ring_cfg_ok;
   logic                      write_ctrl;
   logic                      write_abort;
@@ -222,9 +225,21 @@ module bnt_msm_csr
     return high ? value[63:32] : value[31:0];
   endfunction
 
-  assign o_prdata = (access && !i_pwrite && mapped) ? read_data : '0;
+  // The read data is taken in the setup phase, whose address the access phase keeps, so that
+  // the register select is off the path from the ports back to the ports.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_data_r   <= '0;
+      read_mapped_r <= 1'b1;
+    end else if (i_psel && !i_penable) begin
+      read_data_r   <= read_data;
+      read_mapped_r <= mapped;
+    end
+  end
+
+  assign o_prdata = (access && !i_pwrite && read_mapped_r) ? read_data_r : '0;
   assign o_pready = i_rst_n;
-  assign o_pslverr = access && !mapped;
+  assign o_pslverr = access && !read_mapped_r;
 
   // control and ring
   assign ring_cfg_ok = !enable_r && !i_busy;
@@ -346,13 +361,16 @@ module bnt_msm_csr
 
   assign stall = {i_b_stall, i_w_stall, i_aw_stall, i_r_stall, i_ar_stall};
 
-  // register the stall flags to keep the ready inputs away from the counter adders. a clear
-  // also zeroes them, which drops a stall in the clear cycle.
+  // Register the stall flags and the retry flag to keep the ready inputs and the scheduler's
+  // bucket lookup away from the counter adders. A clear also zeroes them, which drops a stall
+  // or a retry in the clear cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || perf_clear) begin
       stall_r <= '0;
+      retry_r <= 1'b0;
     end else begin
       stall_r <= stall;
+      retry_r <= i_retry;
     end
   end
 
@@ -363,7 +381,7 @@ module bnt_msm_csr
     perf_inc[PERF_ACC_CYCLES] = i_acc_cycle;
     perf_inc[PERF_STALL_AR+:STALL_CHANNELS] = stall_r;
     perf_inc[PERF_ACC_ADDS] = i_acc_add;
-    perf_inc[PERF_RETRIES] = i_retry;
+    perf_inc[PERF_RETRIES] = retry_r;
   end
 
   for (genvar counter = 0; counter < PERF_COUNTERS; counter++) begin : g_perf
@@ -405,6 +423,10 @@ module bnt_msm_csr
 
   a_ring_reset_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ring_reset |-> !o_enable);
+
+  a_access_after_setup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      access |-> $past(i_psel && !i_penable) && $stable(i_paddr));
 
   a_error_only_on_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> access);
