@@ -700,7 +700,11 @@ Release
 
 The release counter names the next item. It issues when the item's three
 arrival bits are set and the output queue has room, and reads the three
-RAMs. In the next cycle the item's flags decide:
+RAMs. The arrival bits of the item to be released are registered a cycle
+ahead, those of the current item or, after an issue, of the next one, so
+the 128-bit selects stay off the issue's fan-out. An item whose last check
+completes in one cycle is therefore released two cycles later at the
+earliest, and items that have all arrived still issue one a cycle. In the next cycle the item's flags decide:
 
 * A clean item is pushed into a three-entry output queue.
 * A non-canonical item raises ``o_bad_valid`` with its index and flags,

@@ -221,7 +221,8 @@ APB slave
 ---------
 
 The slave follows the APB protocol with no wait states. Outside reset
-``o_pready`` is high, so every access completes in its access phase.
+``o_pready`` is high, so every access completes in its access phase. A read
+returns the register's value at the end of its setup phase.
 Reads of write-only bits and of reserved bits return zero, and writes to
 read-only registers or reserved bits are ignored. An access to an offset
 that is not in the table completes with ``o_pslverr`` high, reads zero and
@@ -484,8 +485,9 @@ accumulation of the pass has been written to its bucket.
 ``PERF_RETRIES`` counts the accumulations that found their bucket busy and
 were queued to be issued later. The five ``PERF_STALL`` counters count,
 for each AXI channel, the cycles in which the sender holds VALID high and
-the receiver holds READY low. A stall cycle reaches its counter one cycle
-later, and a clear also drops the stall cycle in which it is written.
+the receiver holds READY low. A stall cycle or a retry reaches its counter
+one cycle later, and a clear also drops the stall cycle or retry in which
+it is written.
 
 A C header with these offsets and fields is in ``sw/bnt_msm_regs.h``.
 
