@@ -352,10 +352,15 @@ synth-msm: private export SYNTH_ENDPOINT_SLACK := $(MSM_REPORT_SLACK)
 # the report is written before the slack is judged, so that a miss is reported in full
 synth-msm: private export SYNTH_SLACK_CHECK := 0
 
-synth-msm: synth-mul-384
+$(MSM_MUL_MODEL): rtl/bnt_pkg.sv rtl/mont_mul.f $(wildcard rtl/mul/*.sv) rtl/common/bnt_prefix_adder.sv \
+  syn/bnt_mont_mul.sdc tools/synth.tcl
+	$(MAKE) synth-mul-384
+
+synth-msm: $(MSM_MUL_MODEL)
 	mkdir -p $(SYNTH_OUT)
 	$(SYNTH) 2>&1 | tee $(SYNTH_OUT)/synth.log; exit $${PIPESTATUS[0]}
-	$(SYNTH_REPORT) --out $(SYNTH_OUT) --top $(SYNTH_TOP) --box bnt_mont_mul=$(BUILD)/synth/bnt_mont_mul_384 \
+	$(SYNTH_REPORT) --out $(SYNTH_OUT) --top $(SYNTH_TOP) --slack $(MSM_REPORT_SLACK) \
+	  --box bnt_mont_mul=$(BUILD)/synth/bnt_mont_mul_384 \
 	  > $(SYNTH_OUT)/report.txt
 	cat $(SYNTH_OUT)/report.txt
 	awk '{ if ($$1 < 0) { print "synth-msm: worst setup slack " $$1 " ps, the clock is missed"; exit 1 } }' \
