@@ -358,7 +358,7 @@ synth-msm: private export SYNTH_ENDPOINT_SLACK := $(MSM_REPORT_SLACK)
 # the report is written before the slack is judged, so that a miss is reported in full
 synth-msm: private export SYNTH_SLACK_CHECK := 0
 
-$(MSM_MUL_MODEL): rtl/bnt_pkg.sv rtl/mont_mul.f $(wildcard rtl/mul/*.sv) rtl/common/bnt_prefix_adder.sv \
+$(MSM_MUL_MODEL): rtl/bnt_pkg.sv rtl/msm/bnt_msm_pkg.sv rtl/mont_mul.f $(wildcard rtl/mul/*.sv) rtl/common/bnt_prefix_adder.sv \
   syn/bnt_mont_mul.sdc tools/synth.tcl
 	$(MAKE) synth-mul-384
 
