@@ -356,19 +356,11 @@ synth-reduced:
 PNR_BUILD ?= $(BUILD)/pnr
 routed_netlist = $(wildcard $(PNR_BUILD)/$(1)/results/asap7/*/base/6_final.v)
 
-# equivalence of each routed block with its rtl, each block described as the layout flow
-# synthesizes it
-EQUIV_BLOCKS := bnt_mont_mul bnt_lane bnt_twiddle bnt_dma_rd bnt_dma_wr bnt_top
+# equivalence of each routed block with its rtl, each block described by its layout settings as
+# the layout flow synthesizes it
+EQUIV_BLOCKS := $(PNR_BLOCKS)
 EQUIV_THREADS ?= 3
 EQUIV_BUDGET_S ?= 3600
-EQUIV_SDC_DIR ?= syn
-
-bnt_mont_mul_EQUIV_PARAMS ?= FIELD_W=256
-bnt_lane_EQUIV_PARAMS ?= FIELD_W=256
-bnt_twiddle_EQUIV_PARAMS ?= LANES=1 LOG_ONCHIP=8 FIELD_W=256
-bnt_dma_rd_EQUIV_PARAMS ?= LOG_ONCHIP=12 FIELD_W=256
-bnt_dma_wr_EQUIV_PARAMS ?= LOG_ONCHIP=12 FIELD_W=256
-bnt_top_EQUIV_PARAMS ?= $(REDUCED_PARAMS)
 
 # every block is tried, and the target fails if any of them is not proved
 equiv:
@@ -383,7 +375,8 @@ equiv-%:
 	@test "$(words $(call routed_netlist,$*))" = 1 || \
 	  { echo "equiv: $*: no single routed netlist under $(PNR_BUILD)/$*"; exit 1; }
 	mkdir -p $(BUILD)/equiv/$*
-	SYNTH_TOP=$* SYNTH_FILES=rtl/bnt.f SYNTH_SDC=$(EQUIV_SDC_DIR)/$*.sdc SYNTH_PARAMS="$($*_EQUIV_PARAMS)" \
+	SYNTH_TOP=$(call PNR_TOP,$*) SYNTH_FILES=$(call PNR_FILES,$*) SYNTH_SDC=$(call PNR_SDC,$*) \
+	  SYNTH_PARAMS="$(call PNR_PARAMS,$*)" \
 	  SYNTH_LIBS="$(ASAP7_SLOW_LIBS)" SYNTH_MACRO_LIBS="$(ASAP7_MACRO_LIBS)" \
 	  SYNTH_DONT_USE="$(ASAP7_DONT_USE)" EQUIV_THREADS=$(EQUIV_THREADS) \
 	  EQUIV_BUDGET_S=$(EQUIV_BUDGET_S) \
