@@ -95,6 +95,9 @@ module tb_msm_top #(
   logic axi_rready;
   logic irq;
 
+`ifdef BNT_NETLIST
+  bnt_msm_top u_dut (
+`else
   bnt_msm_top #(
       .FIELD_W(FIELD_W),
       .MODULUS(MODULUS),
@@ -104,6 +107,7 @@ module tb_msm_top #(
       .WINDOWS_PER_PASS(WINDOWS_PER_PASS),
       .REDUCE_SEGMENTS(REDUCE_SEGMENTS)
   ) u_dut (
+`endif
       .i_clk(clk),
       .i_rst_n(rst_n),
       .i_psel(psel),
@@ -348,6 +352,33 @@ module tb_msm_top #(
            $sampled(pready), $sampled(axi_arvalid), $sampled(axi_awvalid), $sampled(axi_wvalid),
            $sampled(axi_rready), $sampled(axi_bready), $sampled(irq));
   end
+
+`ifdef BNT_NETLIST
+  // control outputs known out of reset
+  localparam int REPORTED_UNKNOWNS = 4;
+
+  wire [7:0] control_outputs = {
+    pready, pslverr, axi_awvalid, axi_wvalid, axi_bready, axi_arvalid, axi_rready, irq
+  };
+  logic rst_n_last = 1'b0;
+  int unsigned reset_exits = 0;
+  int unsigned unknown_cycles = 0;
+
+  always @(posedge clk) begin
+    rst_n_last <= rst_n;
+    if (rst_n && !rst_n_last) begin
+      reset_exits++;
+      if (!$isunknown(control_outputs)) pass_check();
+      else
+        fail_check($sformatf("control outputs unknown leaving reset %0d: %b", reset_exits,
+                             control_outputs));
+    end else if (rst_n && $isunknown(control_outputs)) begin
+      tb_errors++;
+      if (unknown_cycles++ < REPORTED_UNKNOWNS)
+        $display("tb: cycle %0d: control outputs unknown: %b", cycle, control_outputs);
+    end
+  end
+`endif
 
   // script commands, each called just after a rising edge and returning just after one
   task automatic apb_write(logic [APB_ADDR_W-1:0] offset, logic [APB_DATA_W-1:0] data);
