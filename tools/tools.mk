@@ -78,3 +78,8 @@ MSM_TOP_VLT_BUILD = $(VERILATOR) --binary --timing --assert -Wno-fatal -O2 \
 # an assertion failure is counted and the run goes on, so that every check is reported
 MSM_TOP_VLT_RUN = {build}/Vtb_msm_top +verilator+seed+{seed} +verilator+rand+reset+2 \
   +verilator+error+limit+100 +script={script} +max_cycles={max_cycles}
+
+# gate-level runs of the MSM engine's $(GLS_NETLIST), as for the NTT engine
+MSM_GLS_SIM_RUN = $(SIM_TOOL) sim -nospecify +define+BNT_NETLIST $(GLS_NETLIST) $(ASAP7_CELL_MODELS) \
+  -F dv/macros/macros.f -f dv/msm/tb/tb.f --top tb_msm_top --seed {seed} --cache {build} {params} \
+  +script={script} +max_cycles={max_cycles}
