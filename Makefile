@@ -74,7 +74,7 @@ REQUIRED_TOOLS := $(SIM_TOOL) $(SYNTH_TOOL) $(VERILATOR) $(SLANG) $(VERIBLE_FORM
 
 .PHONY: all check check-tools lint lint-format format elab test test-model test-units test-mul test-top test-verilator \
   test-macros test-agen-macros test-release synth synth-mul synth-mul-384 synth-lane synth-reduced equiv gls \
-  gls-synth mutants mutants-seek clean
+  gls-synth synth-msm-reduced gls-msm gls-msm-synth mutants mutants-seek clean
 
 all: lint elab test
 
@@ -406,6 +406,43 @@ gls-synth: $(REDUCED_NETLIST)
 
 $(REDUCED_NETLIST): $(shell find rtl -name '*.sv' -o -name '*.f') syn/bnt_top.sdc tools/synth.tcl
 	$(MAKE) synth-reduced
+
+# The MSM engine's reduced top level, synthesized with its layout settings, so that the netlist
+# equals the layout's input. Its cases run on that netlist with gls-msm-synth, and on the
+# routed netlist with gls-msm.
+MSM_REDUCED_NETLIST := $(BUILD)/synth/bnt_msm_top_reduced/bnt_msm_top.v
+MSM_GLS_CASES := dv/msm/tests/cases/gls
+MSM_GLS_RUN = $(MSM_TOP_RUN) --cases $(MSM_GLS_CASES) --jobs $(GLS_JOBS) --timeout $(GLS_TIMEOUT) \
+  --run "$(MSM_GLS_SIM_RUN)" $(if $(GLS_ONLY),--only $(GLS_ONLY))
+
+synth-msm-reduced: export SYNTH_TOP = $(call PNR_TOP,bnt_msm_top)
+synth-msm-reduced: export SYNTH_FILES = $(call PNR_FILES,bnt_msm_top)
+synth-msm-reduced: export SYNTH_SDC = $(call PNR_SDC,bnt_msm_top)
+synth-msm-reduced: export SYNTH_PARAMS = $(call PNR_PARAMS,bnt_msm_top)
+synth-msm-reduced: export SYNTH_OUT := $(BUILD)/synth/bnt_msm_top_reduced
+synth-msm-reduced: export SYNTH_LIBS := $(ASAP7_SLOW_LIBS)
+synth-msm-reduced: export SYNTH_MACRO_LIBS := $(ASAP7_MACRO_LIBS)
+synth-msm-reduced: export SYNTH_DONT_USE := $(ASAP7_DONT_USE)
+synth-msm-reduced: export SYNTH_THREADS := $(JOBS)
+synth-msm-reduced: export SYNTH_SLACK_CHECK := 0
+
+synth-msm-reduced:
+	mkdir -p $(SYNTH_OUT)
+	$(SYNTH) 2>&1 | tee $(SYNTH_OUT)/synth.log; exit $${PIPESTATUS[0]}
+
+gls-msm: GLS_NETLIST = $(call routed_netlist,bnt_msm_top)
+gls-msm:
+	@test "$(words $(GLS_NETLIST))" = 1 || \
+	  { echo "gls: no single routed netlist under $(PNR_BUILD)/bnt_msm_top"; exit 1; }
+	$(MSM_GLS_RUN) --out $(BUILD)/gls/msm-routed
+
+gls-msm-synth: GLS_NETLIST = $(MSM_REDUCED_NETLIST)
+gls-msm-synth: $(MSM_REDUCED_NETLIST)
+	$(MSM_GLS_RUN) --out $(BUILD)/gls/msm-synth
+
+$(MSM_REDUCED_NETLIST): $(shell find rtl -name '*.sv' -o -name '*.f') syn/bnt_msm_top.sdc \
+  syn/pnr/bnt_msm_top/config.mk tools/synth.tcl
+	$(MAKE) synth-msm-reduced
 
 mutants:
 	$(PYTHON) mutants/mutants.py run $(MUTANT_ARGS)
