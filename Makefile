@@ -80,7 +80,7 @@ REQUIRED_TOOLS := $(SIM_TOOL) $(SYNTH_TOOL) $(VERILATOR) $(SLANG) $(VERIBLE_FORM
 
 .PHONY: all check check-tools lint lint-format format elab test test-model test-units test-mul test-top test-verilator \
   test-macros test-agen-macros test-release synth synth-mul synth-mul-384 synth-lane synth-msm synth-reduced equiv gls \
-  gls-synth mutants mutants-seek clean
+  gls-synth synth-msm-reduced gls-msm gls-msm-synth mutants mutants-seek clean
 
 all: lint elab test
 
@@ -400,19 +400,11 @@ synth-reduced:
 PNR_BUILD ?= $(BUILD)/pnr
 routed_netlist = $(wildcard $(PNR_BUILD)/$(1)/results/asap7/*/base/6_final.v)
 
-# equivalence of each routed block with its rtl, each block described as the layout flow
-# synthesizes it
-EQUIV_BLOCKS := bnt_mont_mul bnt_lane bnt_twiddle bnt_dma_rd bnt_dma_wr bnt_top
+# equivalence of each routed block with its rtl, each block described by its layout settings as
+# the layout flow synthesizes it
+EQUIV_BLOCKS := $(PNR_BLOCKS)
 EQUIV_THREADS ?= 3
 EQUIV_BUDGET_S ?= 3600
-EQUIV_SDC_DIR ?= syn
-
-bnt_mont_mul_EQUIV_PARAMS ?= FIELD_W=256
-bnt_lane_EQUIV_PARAMS ?= FIELD_W=256
-bnt_twiddle_EQUIV_PARAMS ?= LANES=1 LOG_ONCHIP=8 FIELD_W=256
-bnt_dma_rd_EQUIV_PARAMS ?= LOG_ONCHIP=12 FIELD_W=256
-bnt_dma_wr_EQUIV_PARAMS ?= LOG_ONCHIP=12 FIELD_W=256
-bnt_top_EQUIV_PARAMS ?= $(REDUCED_PARAMS)
 
 # every block is tried, and the target fails if any of them is not proved
 equiv:
@@ -427,7 +419,8 @@ equiv-%:
 	@test "$(words $(call routed_netlist,$*))" = 1 || \
 	  { echo "equiv: $*: no single routed netlist under $(PNR_BUILD)/$*"; exit 1; }
 	mkdir -p $(BUILD)/equiv/$*
-	SYNTH_TOP=$* SYNTH_FILES=rtl/bnt.f SYNTH_SDC=$(EQUIV_SDC_DIR)/$*.sdc SYNTH_PARAMS="$($*_EQUIV_PARAMS)" \
+	SYNTH_TOP=$(call PNR_TOP,$*) SYNTH_FILES=$(call PNR_FILES,$*) SYNTH_SDC=$(call PNR_SDC,$*) \
+	  SYNTH_PARAMS="$(call PNR_PARAMS,$*)" \
 	  SYNTH_LIBS="$(ASAP7_SLOW_LIBS)" SYNTH_MACRO_LIBS="$(ASAP7_MACRO_LIBS)" \
 	  SYNTH_DONT_USE="$(ASAP7_DONT_USE)" EQUIV_THREADS=$(EQUIV_THREADS) \
 	  EQUIV_BUDGET_S=$(EQUIV_BUDGET_S) \
@@ -457,6 +450,43 @@ gls-synth: $(REDUCED_NETLIST)
 
 $(REDUCED_NETLIST): $(shell find rtl -name '*.sv' -o -name '*.f') syn/bnt_top.sdc tools/synth.tcl
 	$(MAKE) synth-reduced
+
+# The MSM engine's reduced top level, synthesized with its layout settings, so that the netlist
+# equals the layout's input. Its cases run on that netlist with gls-msm-synth, and on the
+# routed netlist with gls-msm.
+MSM_REDUCED_NETLIST := $(BUILD)/synth/bnt_msm_top_reduced/bnt_msm_top.v
+MSM_GLS_CASES := dv/msm/tests/cases/gls
+MSM_GLS_RUN = $(MSM_TOP_RUN) --cases $(MSM_GLS_CASES) --jobs $(GLS_JOBS) --timeout $(GLS_TIMEOUT) \
+  --run "$(MSM_GLS_SIM_RUN)" $(if $(GLS_ONLY),--only $(GLS_ONLY))
+
+synth-msm-reduced: export SYNTH_TOP = $(call PNR_TOP,bnt_msm_top)
+synth-msm-reduced: export SYNTH_FILES = $(call PNR_FILES,bnt_msm_top)
+synth-msm-reduced: export SYNTH_SDC = $(call PNR_SDC,bnt_msm_top)
+synth-msm-reduced: export SYNTH_PARAMS = $(call PNR_PARAMS,bnt_msm_top)
+synth-msm-reduced: export SYNTH_OUT := $(BUILD)/synth/bnt_msm_top_reduced
+synth-msm-reduced: export SYNTH_LIBS := $(ASAP7_SLOW_LIBS)
+synth-msm-reduced: export SYNTH_MACRO_LIBS := $(ASAP7_MACRO_LIBS)
+synth-msm-reduced: export SYNTH_DONT_USE := $(ASAP7_DONT_USE)
+synth-msm-reduced: export SYNTH_THREADS := $(JOBS)
+synth-msm-reduced: export SYNTH_SLACK_CHECK := 0
+
+synth-msm-reduced:
+	mkdir -p $(SYNTH_OUT)
+	$(SYNTH) 2>&1 | tee $(SYNTH_OUT)/synth.log; exit $${PIPESTATUS[0]}
+
+gls-msm: GLS_NETLIST = $(call routed_netlist,bnt_msm_top)
+gls-msm:
+	@test "$(words $(GLS_NETLIST))" = 1 || \
+	  { echo "gls: no single routed netlist under $(PNR_BUILD)/bnt_msm_top"; exit 1; }
+	$(MSM_GLS_RUN) --out $(BUILD)/gls/msm-routed
+
+gls-msm-synth: GLS_NETLIST = $(MSM_REDUCED_NETLIST)
+gls-msm-synth: $(MSM_REDUCED_NETLIST)
+	$(MSM_GLS_RUN) --out $(BUILD)/gls/msm-synth
+
+$(MSM_REDUCED_NETLIST): $(shell find rtl -name '*.sv' -o -name '*.f') syn/bnt_msm_top.sdc \
+  syn/pnr/bnt_msm_top/config.mk tools/synth.tcl
+	$(MAKE) synth-msm-reduced
 
 mutants:
 	$(PYTHON) mutants/mutants.py run $(MUTANT_ARGS)
