@@ -95,6 +95,9 @@ module tb_msm_top #(
   logic axi_rready;
   logic irq;
 
+`ifdef BNT_NETLIST
+  bnt_msm_top u_dut (
+`else
   bnt_msm_top #(
       .FIELD_W(FIELD_W),
       .MODULUS(MODULUS),
@@ -104,6 +107,7 @@ module tb_msm_top #(
       .WINDOWS_PER_PASS(WINDOWS_PER_PASS),
       .REDUCE_SEGMENTS(REDUCE_SEGMENTS)
   ) u_dut (
+`endif
       .i_clk(clk),
       .i_rst_n(rst_n),
       .i_psel(psel),
@@ -260,6 +264,9 @@ module tb_msm_top #(
   bit guard_write[$];
   len_t write_lens[$];
   int unsigned write_beat = 0;
+  // AXI lets a write beat arrive before its address, so such beats wait here for their burst
+  strb_t early_strbs[$];
+  bit early_lasts[$];
   bit job_in_flight = 1'b0;
   int unsigned results_open = 0;
   localparam int REPORTED_TRAFFIC_ERRORS = 8;
@@ -270,13 +277,28 @@ module tb_msm_top #(
     if (traffic_errors++ < REPORTED_TRAFFIC_ERRORS) $display("tb: cycle %0d: %s", cycle, detail);
   endfunction
 
+  // a write beat against the oldest burst whose beats are not all seen
+  function automatic void check_write_beat(strb_t strb, bit last);
+    strb_t expect_strb = write_lens[0] == '0 ? MSM_STRB_STATUS : STRB_ALL;
+    if (strb != expect_strb)
+      traffic_error($sformatf("write beat %0d of a %0d-beat burst with strobes %h", write_beat,
+                              write_lens[0] + 1, strb));
+    if (last) begin
+      void'(write_lens.pop_front());
+      write_beat = 0;
+    end else begin
+      write_beat++;
+    end
+  endfunction
+
   always @(posedge clk) begin
     bit in_ring;
     bit status;
-    strb_t expect_strb;
     if (!rst_n) begin
       write_lens.delete();
       write_beat = 0;
+      early_strbs.delete();
+      early_lasts.delete();
       job_in_flight = 1'b0;
       results_open = 0;
     end else begin
@@ -320,19 +342,15 @@ module tb_msm_top #(
         end
         write_lens.push_back(axi_awlen);
         if (!status) results_open++;
+        while (early_strbs.size() > 0 && write_lens.size() > 0)
+          check_write_beat(early_strbs.pop_front(), early_lasts.pop_front());
       end
       if (axi_wvalid && axi_wready) begin
         if (write_lens.size() > 0) begin
-          expect_strb = write_lens[0] == '0 ? MSM_STRB_STATUS : STRB_ALL;
-          if (axi_wstrb != expect_strb)
-            traffic_error($sformatf("write beat %0d of a %0d-beat burst with strobes %h",
-                                    write_beat, write_lens[0] + 1, axi_wstrb));
-          if (axi_wlast) begin
-            void'(write_lens.pop_front());
-            write_beat = 0;
-          end else begin
-            write_beat++;
-          end
+          check_write_beat(axi_wstrb, axi_wlast);
+        end else begin
+          early_strbs.push_back(axi_wstrb);
+          early_lasts.push_back(axi_wlast);
         end
       end
     end
@@ -386,6 +404,33 @@ module tb_msm_top #(
            $sampled(pready), $sampled(axi_arvalid), $sampled(axi_awvalid), $sampled(axi_wvalid),
            $sampled(axi_rready), $sampled(axi_bready), $sampled(irq));
   end
+
+`ifdef BNT_NETLIST
+  // control outputs known out of reset
+  localparam int REPORTED_UNKNOWNS = 4;
+
+  wire [7:0] control_outputs = {
+    pready, pslverr, axi_awvalid, axi_wvalid, axi_bready, axi_arvalid, axi_rready, irq
+  };
+  logic rst_n_last = 1'b0;
+  int unsigned reset_exits = 0;
+  int unsigned unknown_cycles = 0;
+
+  always @(posedge clk) begin
+    rst_n_last <= rst_n;
+    if (rst_n && !rst_n_last) begin
+      reset_exits++;
+      if (!$isunknown(control_outputs)) pass_check();
+      else
+        fail_check($sformatf("control outputs unknown leaving reset %0d: %b", reset_exits,
+                             control_outputs));
+    end else if (rst_n && $isunknown(control_outputs)) begin
+      tb_errors++;
+      if (unknown_cycles++ < REPORTED_UNKNOWNS)
+        $display("tb: cycle %0d: control outputs unknown: %b", cycle, control_outputs);
+    end
+  end
+`endif
 
   // script commands, each called just after a rising edge and returning just after one
   task automatic apb_write(logic [APB_ADDR_W-1:0] offset, logic [APB_DATA_W-1:0] data);
