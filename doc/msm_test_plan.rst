@@ -815,7 +815,7 @@ Where the specification leaves a choice, the cases take the reading below.
   which counts from the start of each pass to the end of its drain. The
   reduction after the last pass and the combination cannot be told apart
   there, so ``abort_last_pass_combination`` is placed by its cycle count,
-  432 cycles before the result write of the same job run without an
+  433 cycles before the result write of the same job run without an
   abort at the same seed, after the last pass has drained.
 
 Results
@@ -835,9 +835,9 @@ guards against a run too quiet to test the stall counters.
 
 The fifteen cases from ``read_error_scalars_slverr_second_pass`` to
 ``adder_special_operands`` in the case table ran on the RTL of this
-revision with ``make test-msm-top`` and ``MSM_TOP_CASES`` naming them, two
+revision with ``make test-msm-top`` and ``MSM_TOP_CASES`` naming them, one
 at a time. Fourteen passed, and ``read_ids_all_in_use`` failed as listed
-in ``dv/msm/known_failures.txt`` (240 s of CPU in the runs, 253 s of
+in ``dv/msm/known_failures.txt`` (280 s of CPU in the runs, 458 s of
 wall-clock time). The 59 cases before them passed again with the
 testbench and case generator of this revision, in two runs of the target
 with ``MSM_TOP_CASES`` naming half of them each (948 s of CPU in the
@@ -847,8 +847,8 @@ outstanding at once while reads took 1,000 cycles and every other point
 chunk was split at 4 KiB, so the 31 data read IDs were never all in use.
 The aborts landed as the table below shows. The last three cases share
 one job of 40 points, whose first pass reads end at cycle 146, whose second
-pass reads start at cycle 1,879, whose last pass reads end at cycle 3,856
-and whose result write starts at cycle 8,301 when it is not aborted.
+pass reads start at cycle 1,880, whose last pass reads end at cycle 3,858
+and whose result write starts at cycle 8,304 when it is not aborted.
 
 .. list-table::
    :header-rows: 1
@@ -858,20 +858,20 @@ and whose result write starts at cycle 8,301 when it is not aborted.
      - ``PERF_ACC_CYCLES`` over 8 cycles
      - Reads of the first scalar beat
    * - ``abort_first_pass_streaming``
-     - 990
+     - 991
      - 716 to 726
      - 1
    * - ``abort_between_passes_drain``
      - 809
-     - 666 to 676
+     - 665 to 675
      - 1
    * - ``abort_between_passes_reduction``
      - 1,359
-     - 800 to 800
+     - 801 to 801
      - 1
    * - ``abort_last_pass_combination``
-     - 7,869
-     - 3,388 to 3,388
+     - 7,871
+     - 3,391 to 3,391
      - 3
 
 Faults found
@@ -1223,12 +1223,14 @@ in two runs of the target with ``MSM_TOP_CASES`` naming three and four of
 them.
 
 ``make test-msm-top-384-ci`` runs ``bls_ci_n2`` alone, the one full-width
-case in CI. It passed its 61 checks on the RTL of this revision, in 247 s
-of wall-clock time and 116 s of CPU on a shared machine with a load average
-of about 48. Its job takes 16,019 cycles (``PERF_CYCLES``, with 5,435
-additions). Runs of the same build took about 57 s of CPU with a script
-that ends at once and about 108 s with one that idles for 5,000 cycles
-without a job, so most of the case's time goes to compiling and starting
-the run, and a shorter job would save little. In one run of
+case in CI. It passed its 61 checks on the RTL of this revision, in 415 s
+of wall-clock time and 141 s of CPU on a shared machine with a load average
+of about 47. Its job takes 16,021 cycles (``PERF_CYCLES``, with 5,435
+additions). The figures below were taken on the RTL just before this
+revision, whose job took 16,019 cycles. The same target took 247 s and
+116 s of CPU there. Runs of the same build took about 57 s of CPU with a
+script that ends at once and about 108 s with one that idles for 5,000
+cycles without a job, so most of the case's time goes to compiling and
+starting the run, and a shorter job would save little. In one run of
 ``make test-msm-top-384`` with both cases under the same load,
 ``bls_ci_n2`` took 128 s of CPU and ``bls_n1`` on the default build 188 s.
