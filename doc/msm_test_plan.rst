@@ -839,9 +839,9 @@ revision with ``make test-msm-top`` and ``MSM_TOP_CASES`` naming them, one
 at a time. Fourteen passed, and ``read_ids_all_in_use`` failed as listed
 in ``dv/msm/known_failures.txt`` (280 s of CPU in the runs, 458 s of
 wall-clock time). The 59 cases before them passed again with the
-testbench and case generator of this revision, in two runs of the target
-with ``MSM_TOP_CASES`` naming half of them each (948 s of CPU in the
-runs). The four abort cases of the table below gave the same cycles with
+testbench and case generator of this revision, in three runs of the
+target with ``MSM_TOP_CASES`` naming one, 29 and 29 of them (1,063 s of
+CPU in the runs). The four abort cases of the table below gave the same cycles with
 ``SEED`` 2, which changes the random start state. At most 21 data reads, with 21 distinct IDs, were
 outstanding at once while reads took 1,000 cycles and every other point
 chunk was split at 4 KiB, so the 31 data read IDs were never all in use.
