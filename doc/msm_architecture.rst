@@ -45,7 +45,16 @@ Units
    * - ``bnt_msm_buckets``
      - bucket RAM of K x M points with its empty bitmap
    * - ``bnt_msm_reduce``
-     - segmented running sums, window RAM, combination by doubling
+     - chain and window RAMs, operand select, combination result
+   * - ``bnt_msm_reduce_chains``
+     - choice of one addition a cycle, identity flags, combination by
+       doubling
+   * - ``bnt_msm_reduce_first``
+     - first-level chains of running sums, R and T steps in round-robin
+       order
+   * - ``bnt_msm_reduce_second``
+     - second level of each window: U, V, sum of T, doublings and window
+       result
    * - ``bnt_msm_padd``
      - complete projective point adder, one addition a cycle
    * - ``bnt_mont_mul``
@@ -427,7 +436,7 @@ Retry queue
 ~~~~~~~~~~~
 
 The queue holds ``QUEUE_DEPTH`` entries (``RETRY_DEPTH``, 32, by default,
-32 to 64 allowed). The order of the entries is kept in a ``bnt_fifo`` of
+2 to 64 allowed, the short queues for the proofs). The order of the entries is kept in a ``bnt_fifo`` of
 slot number, window, bucket and sign, so the head's bucket address is
 available for the busy lookup in the decision cycle. The points (x and y)
 sit in a slot RAM of ``QUEUE_DEPTH`` + 1 entries behind the RAM wrapper. A
@@ -612,8 +621,10 @@ them has returned. A reduction or combination may only start while
 ``REDUCE_SEGMENTS`` exceeds M or is not a power of 2 up to 32, or when
 ``WINDOW_BITS`` is outside 4 to 12. Assertions check that no addition
 reads a chain RAM entry with an addition pending on it, that every sum
-returns to an entry with one pending, and that the bucket data arrive
-with the addition that asked for them.
+returns to an entry with one pending, that an R or T sum returns to a
+chain with that step in flight, that each window result is written once a
+pass, and that the bucket data arrive with the addition that asked for
+them.
 
 DMA, loader and recoder design
 ------------------------------
@@ -700,7 +711,11 @@ Release
 
 The release counter names the next item. It issues when the item's three
 arrival bits are set and the output queue has room, and reads the three
-RAMs. In the next cycle the item's flags decide:
+RAMs. The arrival bits of the item to be released are registered a cycle
+ahead, those of the current item or, after an issue, of the next one, so
+the 128-bit selects stay off the issue's fan-out. An item whose last check
+completes in one cycle is therefore released two cycles later at the
+earliest, and items that have all arrived still issue one a cycle. In the next cycle the item's flags decide:
 
 * A clean item is pushed into a three-entry output queue.
 * A non-canonical item raises ``o_bad_valid`` with its index and flags,
