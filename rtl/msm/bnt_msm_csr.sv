@@ -425,8 +425,11 @@ module bnt_msm_csr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ring_reset |-> !o_enable);
 
   a_access_after_setup :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      access |-> $past(i_psel && !i_penable) && $stable(i_paddr));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) access |-> $past(
+      i_psel && !i_penable
+  ) && $stable(
+      i_paddr
+  ));
 
   a_error_only_on_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> access);

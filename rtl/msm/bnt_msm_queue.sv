@@ -65,23 +65,23 @@ module bnt_msm_queue
     QUEUE_STATUS_WAIT
   } queue_e;
 
-  queue_e                       state_r;
-  queue_e                       state_nxt;
-  logic        [RING_IDX_W-1:0] tail_r;
-  logic        [RING_IDX_W-1:0] tail_nxt;
-  logic        [AXI_ADDR_W-1:0] desc_addr_r;
-  logic        [MSM_DESC_W-1:0] desc_raw_r;
-  logic                         desc_bad_r;
-  logic                         abort_r;
-  logic                         abort_nxt;
-  msm_status_t                  status_r;
-  msm_status_t                  status_nxt;
-  logic                         irq_r;
-  logic                         ring_wrap;
-  logic                         fetch_go;
-  logic                         desc_error;
-  logic                         status_error;
-  logic                         job_fire;
+  queue_e                        state_r;
+  queue_e                        state_nxt;
+  logic        [ RING_IDX_W-1:0] tail_r;
+  logic        [ RING_IDX_W-1:0] tail_nxt;
+  logic        [ AXI_ADDR_W-1:0] desc_addr_r;
+  logic        [ MSM_DESC_W-1:0] desc_raw_r;
+  logic                          desc_bad_r;
+  logic                          abort_r;
+  logic                          abort_nxt;
+  msm_status_t                   status_r;
+  msm_status_t                   status_nxt;
+  logic                          irq_r;
+  logic                          ring_wrap;
+  logic                          fetch_go;
+  logic                          desc_error;
+  logic                          status_error;
+  logic                          job_fire;
   logic        [   RING_IDX_W:0] desc_low;
   logic        [BASE_HIGH_W-1:0] base_high_next_r;
   logic        [ AXI_ADDR_W-1:0] desc_addr;
@@ -247,8 +247,9 @@ module bnt_msm_queue
   ));
 
   a_desc_addr_sum :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      fetch_go |-> desc_addr == addr_add(i_ring_base, AXI_ADDR_W'(tail_r) << DESC_SHIFT));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fetch_go |-> desc_addr == addr_add(
+      i_ring_base, AXI_ADDR_W'(tail_r) << DESC_SHIFT
+  ));
 
   a_tail_in_ring :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
