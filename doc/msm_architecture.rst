@@ -827,3 +827,92 @@ from the reference model's recoding.
        12 and 2, and 4 and 4
    * - ``make test-msm-stream-verilator``, ``make test-msm-recoder-verilator``
      - the same benches under Verilator, outside CI
+
+Synthesis of the top level
+--------------------------
+
+``make synth-msm`` synthesizes ``bnt_msm_top`` at its defaults (384 bits on
+BLS12-381, ``WINDOW_BITS`` 10, ``WINDOWS_PER_PASS`` 4, ``REDUCE_SEGMENTS``
+16) at the ASAP7 slow corner against a 3,125 ps clock, with every RAM over
+4,096 bits in register-file macros. The constraints in
+``syn/bnt_msm_top.sdc`` follow those of the NTT engine's top level: input
+and output delays of 940 ps for setup, 60 ps (inputs) and 20 ps (outputs)
+for hold, a clock uncertainty of 60 ps for setup and 20 ps for hold, the
+reset timed as a data input, and no false path or multicycle path.
+
+The twelve 384-bit multipliers of the point adder are not synthesized with
+the rest, because flat they would come to some six million cells. The
+multiplier is synthesized once at 384 bits, as by
+``make synth-mul-384``, and the rest of the top level takes it as a black
+box with a timing model of its boundary. The multiplier registers its
+inputs at once and drives its outputs from registers, so the model gives
+each input bus a setup time and each output bus a clock-to-output delay,
+the worst over its bits in the multiplier's own run. What was timed is
+therefore:
+
+* every path of the multiplier, by its own run (worst setup slack
+  +794.9 ps, 497,016 cells, 77,719.7 um^2)
+* every path of the rest of the top level, including those into and out of
+  the twelve multipliers against the model (inputs due 31.7 ps before the
+  clock, ``i_valid`` 60.5 ps and ``i_rst_n`` 271.4 ps, outputs valid
+  101.8 ps after it)
+
+The paths inside one multiplier are not timed together with the wires of
+the whole, and the model's input pins load 1 fF each. The multiplier's run
+took 156 s of processor time and 1.6 GB, and the rest of the top level
+174 s and 1.3 GB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Result
+   * - cells outside the multipliers
+     - 347,722 cells (76,202 registers) and 448 macros, 153,913 um^2
+   * - cells with the twelve multipliers counted in
+     - 6,311,914 cells, 1,086,549 um^2
+   * - register-file macros
+     - 300 of 128 x 64, 62 of 64 x 64, 86 of 32 x 46
+   * - worst setup slack
+     - -190.8 ps
+   * - total negative slack
+     - -37,965.9 ps
+   * - endpoints with negative slack
+     - 320, all step counts of the reducer's first-level chains
+       (``u_reduce.u_chains.u_first.steps_r``)
+
+The first runs missed the clock in four places, each mended in the RTL:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Slack
+     - Change
+   * - loader: release index through the 128-bit arrival selects to the
+       issue and its fan-out
+     - -186 ps
+     - the arrival of the item to be released is registered a cycle ahead
+   * - queue: tail through the 64-bit descriptor address add
+     - -114 ps
+     - a 16-bit add below bit 22 and a registered increment of the ring
+       base above it
+   * - CSR: ``i_paddr`` through the register select to ``o_prdata``
+     - -109 ps
+     - the read data is registered in the setup phase
+   * - scheduler retry flag through the bucket lookup into the
+       ``PERF_RETRIES`` adder
+     - -1.2 ps
+     - the retry flag is registered in the CSR block
+
+With the first three changes the worst slack was -1.2 ps, on the retry
+flag, the best figure reached. Once it was
+registered, the reducer's choice of the next first-level chain came up
+short instead (-65.7 ps), and -190.8 ps once the reducer's sequencer was
+split into its first-level chains, second level and combination. The path
+runs from the running flag through the 64 chains' requests and the
+rotating pick to the decrement of the chosen chain's step count. It was
+not on the list of the earlier runs because synthesis trades slack across
+the whole design by its own estimate of the layout, by which this run
+meets the clock with 76 ps to spare. No change was made for it, so the
+top level misses the clock at the figures in the table above.

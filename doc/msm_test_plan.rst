@@ -617,7 +617,11 @@ Results
 -------
 
 ``make test-msm-top`` passed all 59 cases (1,226 s of CPU time in the
-runs) in a run of ``.ci/run`` in a clean clone of the final tree. The
+runs) in a run of ``.ci/run`` in a clean clone of the final tree. After
+the changes for the top level's synthesis (the loader's registered release
+readiness, the descriptor address and the CSR's read and retry registers)
+it passed all 59 again (1,065 s of CPU time in the runs), and
+``make test-msm-top-verilator`` was not run again. The
 full-width cases and the performance runs are listed under Performance and
 full-width runs below. ``make test-msm-top-verilator`` passed its five
 cases on the final design (a build of 50 minutes on one thread, 34 s of
@@ -658,6 +662,14 @@ the current one.
 
 The non-canonical kinds passed as the only job after reset
 (``noncanon_first_*``) throughout.
+
+After the loader's release readiness was registered a cycle ahead,
+``perf_counters`` failed eight write checks: a status beat was accepted a
+cycle before its address, which AXI allows, and the testbench's write
+checker had dropped a beat that found no burst. Its bursts were then out of
+step, and every later beat was checked against the wrong burst. The
+checker now holds such beats until their address arrives, and the case
+passes.
 
 Not tested
 ----------
@@ -744,59 +756,59 @@ cycles between the status write response and the end of ``STATUS.BUSY``.
      - Wall time
    * - ``perf_n4096``
      - pass, DONE
-     - 194,043
-     - 194,047
+     - 194,136
+     - 194,140
      - 134,583
      - 106,331
-     - 124,826
-     - 6,877
-     - 69.4%
-     - 85.2%
-     - 53 s
+     - 124,917
+     - 6,889
+     - 69.3%
+     - 85.1%
+     - 166 s
    * - ``perf_n2048_small_windows``
      - pass, DONE
-     - 152,189
-     - 152,192
+     - 152,188
+     - 152,191
      - 8,673
      - 8,537
-     - 146,948
-     - 6,178
+     - 146,943
+     - 6,170
      - 5.7%
      - 5.8%
-     - 39 s
+     - 137 s
    * - ``perf_4096_r``
      - pass, DONE
-     - 194,778
-     - 194,781
+     - 194,819
+     - 194,822
      - 134,597
      - 106,345
-     - 125,559
-     - 6,911
+     - 125,603
+     - 6,886
      - 69.1%
      - 84.7%
-     - 56 s
+     - 165 s
    * - ``perf_2p16_r``
      - pass, DONE
-     - 2,014,208
-     - 2,014,211
+     - 2,014,147
+     - 2,014,150
      - 1,729,439
      - 1,701,187
-     - 1,944,991
-     - 111,096
+     - 1,944,928
+     - 111,099
      - 85.9%
      - 87.5%
-     - 354 s
+     - 550 s
 
 Where the cycles go
 ~~~~~~~~~~~~~~~~~~~
 
-At N = 4,096, 69,221 cycles of ``perf_n4096`` (36% of the job) lie
+At N = 4,096, 69,223 cycles of ``perf_n4096`` (36% of the job) lie
 outside accumulation (``PERF_CYCLES`` - ``PERF_ACC_CYCLES``), and the
 28,252 additions of reduction and combination (``PERF_ADDS`` -
 ``PERF_ACC_ADDS``) issue in them. This agrees with the reducer's own
 figures in the MSM engine architecture (six passes of 6,309 cycles, a last
 pass of 5,225 and a combination of 25,669, which add up to 68,748), and it
-does not depend on N. Of the 124,826 accumulation cycles, 18,495 (15%)
+does not depend on N. Of the 124,917 accumulation cycles, 18,586 (15%)
 issue nothing. At this N, reduction and combination lose the most cycles,
 then accumulation.
 
@@ -809,11 +821,11 @@ N = 2^16 the fixed cost of reduction and combination falls to a few
 percent of the job, and the idle accumulation cycles decide whether the
 target is met.
 
-``make test-msm-perf-2p16`` measures an adder utilization of 85.9% at
-N = 2^16, which meets the target of at least 85% by 0.9 points. The
-69,220 cycles outside accumulation are the same as at N = 4,096 and take
-3.4% of the job. The 243,804 accumulation cycles that issue nothing take
-12.1%, so at this N accumulation loses the most. At the loader's rate the
+``make test-msm-perf-2p16`` measures an adder utilization of 85.9%
+(85.86%) at N = 2^16, which meets the target of at least 85% by 0.9
+points. The 69,222 cycles outside accumulation are the same as at
+N = 4,096 and take 3.4% of the job. The 243,741 accumulation cycles that
+issue nothing take 12.1%, so at this N accumulation loses the most. At the loader's rate the
 last pass needs at least 246,000 cycles for its 2^16 points, against about
 130,000 accumulations, so about 115,000 or more of the idle cycles lie in
 that pass.
