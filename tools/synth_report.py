@@ -25,6 +25,7 @@ CELLS_CHIP = re.compile(r"^Chip area for module '\\?(\S+)': ([0-9.]+)$")
 CELLS_SEQUENTIAL = re.compile(r"^of which used for sequential elements: ([0-9.]+) \(([0-9.]+)%\)$")
 
 ENDPOINT = re.compile(r"^Endpoint (\S+), slack (-?[0-9.]+), from (\S+)$")
+NO_ENDPOINT = "no path is found"
 MACRO_CELL = re.compile(r"^(fake\w+)$")
 
 
@@ -95,8 +96,10 @@ def unit_of(name):
 
 def read_endpoints(path):
     endpoints = []
-    for number, line in enumerate(read_lines(path), 1):
-        line = line.strip()
+    lines = [line.strip() for line in read_lines(path)]
+    if [line for line in lines if line and not GENERATED.match(line)] == [NO_ENDPOINT]:
+        return endpoints
+    for number, line in enumerate(lines, 1):
         if not line or GENERATED.match(line):
             continue
         match = ENDPOINT.match(line)
