@@ -887,59 +887,59 @@ cases show no job cycles.
      - Wall time
    * - ``bls_n1``
      - pass, DONE
-     - 69,759
+     - 69,766
      - 28,278
      - 26
-     - 950
+     - 957
      - 0
      - 40.5%
      - 2.7%
-     - 132 s
+     - 293 s
    * - ``bls_n17``
      - pass, DONE
-     - 70,423
+     - 70,430
      - 28,638
      - 386
-     - 1,614
+     - 1,621
      - 8
      - 40.7%
-     - 23.9%
-     - 157 s
+     - 23.8%
+     - 327 s
    * - ``bls_negated_pairs``
      - pass, DONE
-     - 71,114
+     - 71,121
      - 28,668
      - 416
-     - 2,305
+     - 2,312
      - 210
      - 40.3%
      - 18.0%
-     - 168 s
+     - 259 s
    * - ``bls_n300``
      - pass, DONE
-     - 82,629
+     - 82,654
      - 36,035
      - 7,783
-     - 13,407
-     - 505
+     - 13,431
+     - 502
      - 43.6%
-     - 58.1%
-     - 170 s
+     - 58.0%
+     - 233 s
    * - ``bls_infinity``
      - pass, DONE twice
-     - 139,807
+     - 139,821
      - 56,920
      - 416
-     - 2,189
+     - 2,203
      - 9
      - 40.7%
-     - 19.0%
-     - 263 s
+     - 18.9%
+     - 571 s
 
-A job of one point takes 69,759 cycles at ``FIELD_W`` 384, close to the
-69,220 cycles outside accumulation of every job at ``FIELD_W`` 64, as the
-Performance section of the specification expects.
-``bls_read_error`` (73 checks, 162 s) and ``bls_non_canonical`` (158 s)
-passed as well and show no counters. All seven cases of the target passed,
-in two runs of the target with ``MSM_TOP_CASES`` naming three and four of
-them.
+A job of one point takes 69,766 cycles at ``FIELD_W`` 384, close to the
+69,222 cycles outside accumulation of every job at ``FIELD_W`` 64, as the
+Performance section of the specification expects. The wall times were
+taken on a heavily loaded machine.
+``bls_read_error`` (73 checks, 383 s) and ``bls_non_canonical`` (161 s)
+passed as well and show no counters. All seven cases of the target passed
+in one run of the target on two jobs (1,454 s of CPU time in the runs).
