@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 
 import argparse
-import concurrent.futures
 import csv
 import hashlib
 import json
@@ -111,6 +110,8 @@ class Case:
         case = json.loads(path.read_text())
         self.max_cycles = case.get("max_cycles")
         self.macros = bool(case.get("build", {}).get("macros", False))
+        self.weight = int(case.get("build", {}).get("lanes", 1)) * int(
+            case.get("build", {}).get("field_w", 32))
 
 
 def generate(case, args):
@@ -208,55 +209,113 @@ def estimates(cases, out, default_cycles):
     if table.exists():
         for row in csv.DictReader(table.read_text().splitlines()):
             last[row["case"]] = float(row.get("cpu_seconds") or 0)
-    expected = {}
-    for case in cases:
-        values = dict(param[2:].split("=", 1) for param in case.params
-                      if param.startswith("-G") and "=" in param)
-        weight = int(values.get("LANES", "1")) * int(values.get("FIELD_W", "32"))
-        expected[case.name] = (last.get(case.name, 0.0),
-                               (case.max_cycles or default_cycles) * weight)
-    return expected
+    return {case.name: (last.get(case.name, 0.0), (case.max_cycles or default_cycles) * case.weight)
+            for case in cases}
 
 
-def schedule(cases, args, out):
-    """Run the cases longest first. Without a build step the first run of a parameter set
-    fills the simulator's cache, so the others of its set wait for it."""
+def run_cases(cases, args, out):
+    """Generate, build and run the cases on args.jobs workers. A case is built as soon as it
+    is generated and runs as soon as its build is done, so no step waits for the whole set,
+    and the longest cases go first at every step. Without a build step the first run of a
+    parameter set fills the simulator's cache, so the others of its set wait for it."""
     expected = estimates(cases, out, args.max_cycles)
+    digest = sources_digest() if args.build else ""
     (out / "progress.csv").write_text("case,verdict,seconds,cpu_seconds\n")
-    groups = {}
-    for case in sorted(cases, key=lambda c: expected[c.name], reverse=True):
-        groups.setdefault(case.key, []).append(case)
-    if args.build:
-        ready, waiting = [c for group in groups.values() for c in group], {}
-    else:
-        ready = [group[0] for group in groups.values()]
-        waiting = {key: group[1:] for key, group in groups.items() if len(group) > 1}
-    ready.sort(key=lambda c: expected[c.name], reverse=True)
     lock = threading.Condition()
+    ready = []
+    waiting = {}
+    keys = {}
+    busy = [0]
+    errors = []
+
+    # builds first, since each holds back a set of runs, then the longest case, whose
+    # generation goes ahead of its run
+    def rank(task):
+        kind, item = task
+        if kind == "build":
+            return (1, max(expected[case.name] for case in waiting[item]), 0)
+        return (0, expected[item.name], 1 if kind == "generate" else 0)
+
+    def generated(case, problem):
+        if problem:
+            case.verdict, case.detail = "fail", problem
+            return
+        state = keys.get(case.key)
+        if state is None:
+            keys[case.key] = "building" if args.build else "first"
+            if args.build:
+                waiting[case.key] = [case]
+                ready.append(("build", case.key))
+            else:
+                ready.append(("run", case))
+        elif state in ("building", "first"):
+            waiting.setdefault(case.key, []).append(case)
+        elif state:
+            case.verdict, case.detail = "fail", state
+        else:
+            ready.append(("run", case))
+
+    def release(key, problem):
+        keys[key] = problem
+        for case in waiting.pop(key, []):
+            if problem:
+                case.verdict, case.detail = "fail", problem
+            else:
+                ready.append(("run", case))
 
     def worker():
         while True:
             with lock:
-                while not ready and waiting:
+                while not ready and busy[0]:
                     lock.wait()
                 if not ready:
+                    lock.notify_all()
                     return
-                case = ready.pop(0)
-            result = simulate(case, args, out)
+                task = max(ready, key=rank)
+                ready.remove(task)
+                busy[0] += 1
+            kind, item = task
+            try:
+                if kind == "generate":
+                    result = generate(item, args)
+                elif kind == "build":
+                    result = build(item, waiting[item][0].params, args, out, digest)
+                else:
+                    result = simulate(item, args, out)
+            except BaseException as error:
+                # the other workers stop taking tasks, and the error is raised once they end
+                with lock:
+                    errors.append(error)
+                    ready.clear()
+                    busy[0] -= 1
+                    lock.notify_all()
+                return
             with lock:
-                case.verdict, case.detail = result
-                with open(out / "progress.csv", "a", newline="") as handle:
-                    csv.writer(handle, lineterminator="\n").writerow(
-                        [case.name, case.verdict, f"{case.seconds:.1f}", f"{case.cpu:.1f}"])
-                ready.extend(waiting.pop(case.key, []))
-                ready.sort(key=lambda c: expected[c.name], reverse=True)
+                busy[0] -= 1
+                if errors:
+                    lock.notify_all()
+                    return
+                if kind == "generate":
+                    generated(item, result)
+                elif kind == "build":
+                    release(item, result)
+                else:
+                    item.verdict, item.detail = result
+                    with open(out / "progress.csv", "a", newline="") as handle:
+                        csv.writer(handle, lineterminator="\n").writerow(
+                            [item.name, item.verdict, f"{item.seconds:.1f}", f"{item.cpu:.1f}"])
+                    if keys.get(item.key) == "first":
+                        release(item.key, "")
                 lock.notify_all()
 
+    ready.extend(("generate", case) for case in cases)
     threads = [threading.Thread(target=worker) for _ in range(args.jobs)]
     for thread in threads:
         thread.start()
     for thread in threads:
         thread.join()
+    if errors:
+        raise errors[0]
 
 
 def main():
@@ -279,27 +338,7 @@ def main():
     if not paths:
         sys.exit(f"run_top: no cases in {args.cases}")
     cases = [Case(p, out) for p in paths]
-
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for case, problem in zip(cases, pool.map(lambda c: generate(c, args), cases)):
-            if problem:
-                case.verdict, case.detail = "fail", problem
-
-        # one build per parameter set, and without a build step the first run of a set fills
-        # the simulator's cache before the others start
-        ready = [c for c in cases if c.verdict is None]
-        groups = {}
-        for case in ready:
-            groups.setdefault(case.key, []).append(case)
-        digest = sources_digest() if args.build else ""
-        builds = {key: pool.submit(build, key, group[0].params, args, out, digest)
-                  for key, group in groups.items()}
-        for key, future in builds.items():
-            problem = future.result()
-            if problem:
-                for case in groups[key]:
-                    case.verdict, case.detail = "fail", problem
-    schedule([c for c in ready if c.verdict is None], args, out)
+    run_cases(cases, args, out)
 
     passed = failed = 0
     unexpected = []
