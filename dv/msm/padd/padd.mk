@@ -26,7 +26,8 @@ PADD_PARAMS = -GFIELD_W=$(PADD_WIDTH_$(1)) "-GMODULUS=384'h$(subst 0x,,$(PADD_MO
 PADD_RTL := rtl/bnt_pkg.sv -F rtl/mont_mul.f rtl/msm/bnt_msm_pkg.sv -F rtl/msm/arith.f
 PADD_TESTS := $(addprefix test-msm-padd-,$(PADD_BUILDS))
 
-.PHONY: test-msm-padd $(PADD_TESTS) test-msm-padd-verilator lint-msm-padd elab-msm-padd synth-msm-padd
+.PHONY: test-msm-padd $(PADD_TESTS) test-msm-padd-verilator lint-msm-padd lint-msm-padd-64 \
+  lint-msm-padd-steps lint-msm-padd-slang elab-msm-padd synth-msm-padd
 
 test-msm-padd: $(PADD_TESTS)
 
@@ -62,9 +63,17 @@ MSM_UNIT_TESTS += $(PADD_TESTS)
 # Verilator takes the whole adder at 64 bits and its logic outside the multipliers at 384 bits,
 # because twelve 384-bit multipliers need more memory than the machine gives a lint run. The
 # multiplier alone is linted at 384 bits by lint-mul-384. Slang takes the whole adder at both.
-lint-msm-padd:
+# The two Verilator runs take minutes each, so they are targets of their own that run side by
+# side.
+lint-msm-padd: lint-msm-padd-64 lint-msm-padd-steps lint-msm-padd-slang
+
+lint-msm-padd-64:
 	$(call LINT_VERILATOR_TOP,bnt_msm_padd) dv/msm/padd/padd.vlt $(PADD_RTL) $(call PADD_PARAMS,64)
+
+lint-msm-padd-steps:
 	$(call LINT_VERILATOR_TOP,bnt_msm_padd_steps) dv/msm/padd/padd.vlt $(PADD_RTL)
+
+lint-msm-padd-slang:
 	$(call LINT_SLANG_TOP,bnt_msm_padd) -F dv/lint/slang.f $(PADD_RTL)
 	$(call LINT_SLANG_TOP,bnt_msm_padd) -F dv/lint/slang.f $(PADD_RTL) $(call PADD_PARAMS,64)
 
