@@ -84,17 +84,21 @@ REQUIRED_TOOLS := $(SIM_TOOL) $(SYNTH_TOOL) $(VERILATOR) $(SLANG) $(VERIBLE_FORM
 
 all: lint elab test
 
-# What CI runs. Every step starts at once, and the three that run pools of their own split
-# the cores, half to the top-level cases and a quarter each to coverage and the mutants.
-# Each pool starts its longest runs first.
+# What CI runs. Every step starts at once, and the three that run pools of their own take
+# half of the cores each for the top-level cases and the mutants and a quarter for coverage,
+# so the pool that finishes last still has workers for the cores the others leave idle.
+# Each pool starts its longest runs first. Make hands out its job slots in the order of the
+# goals, so the pools and the longest single steps come first, ahead of the many short ones.
 TOP_JOBS ?= $(JOBS)
 MUTANT_JOBS ?= $(JOBS)
 CHECK_SPLIT = TOP_JOBS=$(shell echo $$(( ($(JOBS) + 1) / 2 ))) \
   COVERAGE_JOBS=$(shell echo $$(( ($(JOBS) + 3) / 4 ))) \
-  MUTANT_JOBS=$(shell echo $$(( ($(JOBS) + 3) / 4 )))
+  MUTANT_JOBS=$(shell echo $$(( ($(JOBS) + 1) / 2 )))
+CHECK_FIRST = mutants coverage test-top $(MSM_TOP_TESTS) lint-msm-padd-steps lint-msm-padd-64 \
+  lint-msm-narrow test-model formal
 
 check:
-	$(MAKE) $(CHECK_SPLIT) lint elab test formal formal-sim coverage mutants
+	$(MAKE) $(CHECK_SPLIT) $(CHECK_FIRST) lint elab test formal-sim
 
 check-tools:
 	@for tool in $(REQUIRED_TOOLS); do \
