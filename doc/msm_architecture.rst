@@ -436,7 +436,7 @@ Retry queue
 ~~~~~~~~~~~
 
 The queue holds ``QUEUE_DEPTH`` entries (``RETRY_DEPTH``, 32, by default,
-32 to 64 allowed). The order of the entries is kept in a ``bnt_fifo`` of
+2 to 64 allowed, the short queues for the proofs). The order of the entries is kept in a ``bnt_fifo`` of
 slot number, window, bucket and sign, so the head's bucket address is
 available for the busy lookup in the decision cycle. The points (x and y)
 sit in a slot RAM of ``QUEUE_DEPTH`` + 1 entries behind the RAM wrapper. A
@@ -711,7 +711,11 @@ Release
 
 The release counter names the next item. It issues when the item's three
 arrival bits are set and the output queue has room, and reads the three
-RAMs. In the next cycle the item's flags decide:
+RAMs. The arrival bits of the item to be released are registered a cycle
+ahead, those of the current item or, after an issue, of the next one, so
+the 128-bit selects stay off the issue's fan-out. An item whose last check
+completes in one cycle is therefore released two cycles later at the
+earliest, and items that have all arrived still issue one a cycle. In the next cycle the item's flags decide:
 
 * A clean item is pushed into a three-entry output queue.
 * A non-canonical item raises ``o_bad_valid`` with its index and flags,
