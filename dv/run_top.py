@@ -216,8 +216,8 @@ def estimates(cases, out, default_cycles):
 def run_cases(cases, args, out):
     """Generate, build and run the cases on args.jobs workers. A case is built as soon as it
     is generated and runs as soon as its build is done, so no step waits for the whole set,
-    and the longest cases go first at every step. Without a build step the first run of a
-    parameter set fills the simulator's cache, so the others of its set wait for it."""
+    and the longest cases go first at every step. Without a build step every run compiles
+    its own design, so the runs of a parameter set do not wait for each other."""
     expected = estimates(cases, out, args.max_cycles)
     digest = sources_digest() if args.build else ""
     (out / "progress.csv").write_text("case,verdict,seconds,cpu_seconds\n")
@@ -240,16 +240,14 @@ def run_cases(cases, args, out):
         if problem:
             case.verdict, case.detail = "fail", problem
             return
-        state = keys.get(case.key)
+        (Path(args.builds or out / "builds") / case.key).mkdir(parents=True, exist_ok=True)
+        state = keys.get(case.key, None) if args.build else ""
         if state is None:
-            keys[case.key] = "building" if args.build else "first"
-            if args.build:
-                waiting[case.key] = [case]
-                ready.append(("build", case.key))
-            else:
-                ready.append(("run", case))
-        elif state in ("building", "first"):
-            waiting.setdefault(case.key, []).append(case)
+            keys[case.key] = "building"
+            waiting[case.key] = [case]
+            ready.append(("build", case.key))
+        elif state == "building":
+            waiting[case.key].append(case)
         elif state:
             case.verdict, case.detail = "fail", state
         else:
@@ -304,8 +302,6 @@ def run_cases(cases, args, out):
                     with open(out / "progress.csv", "a", newline="") as handle:
                         csv.writer(handle, lineterminator="\n").writerow(
                             [item.name, item.verdict, f"{item.seconds:.1f}", f"{item.cpu:.1f}"])
-                    if keys.get(item.key) == "first":
-                        release(item.key, "")
                 lock.notify_all()
 
     ready.extend(("generate", case) for case in cases)
