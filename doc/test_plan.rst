@@ -947,6 +947,115 @@ After their proof wrappers were narrowed, the two rows were run again
 alone (``mutants.py run --ids 62`` and ``--ids 64``), and both proofs
 ended undecided, in 129 s and 458 s. The whole target was not run again.
 
+Continuous integration
+----------------------
+
+CI runs ``.ci/run`` in a clean clone with an empty ``HOME``. It installs
+the Python packages in a virtual environment under ``BUILD`` and runs
+``make check``, which starts ``lint``, ``elab``, ``test``, ``formal``,
+``formal-sim``, ``coverage`` and ``mutants`` in one make with a job slot
+per core. The aim is a pass within half an hour on eight cores.
+
+Make starts the jobs of its goals in the order they are named. The check
+therefore names the steps that run longest first: the mutants, coverage,
+the top-level cases of both engines, the point adder's two Verilator
+lints, the Verilator lint of the narrow MSM top level, the model
+self-checks and the proofs. The many short lints, unit benches and proof
+simulations fill the remaining slots. The three pools take their workers
+beside the job slots, half of the cores each for the top-level cases
+(``TOP_JOBS``, for each top-level target) and the mutants (``MUTANT_JOBS``) and
+a quarter for coverage (``COVERAGE_JOBS``). The machine is therefore
+oversubscribed at the start, which costs little in throughput, and the
+pool that finishes last still has workers once the others have ended.
+
+``dv/run_top.py`` takes a case's generation, its build (for Verilator)
+and its run as separate tasks of one pool. A parameter set is built as
+soon as its first case is generated, and its cases run as soon as that
+build is done, so no case waits for the slowest generation or build of
+the whole set. At every step the case with the longest run goes first,
+judged by its CPU time in the last run into the same folder, or else by
+its cycle watchdog times lanes and field width. Without a build step each
+run compiles its own design, because the simulator keeps nothing in its
+cache folder for these builds (the folder stayed empty, and a second
+compile of the MSM top level took the same 5 s of CPU as the first), so
+the runs of a parameter set do not wait for each other.
+
+Step figures
+~~~~~~~~~~~~
+
+The figures below were measured one step at a time, each in its own
+``BUILD`` folder and with at most two jobs, while other runs kept the
+load average of the eight-core machine between 35 and 50. CPU time is
+user plus system time from ``/usr/bin/time``. Under that load a step on
+one core took two to seven times its CPU time in wall time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Before
+     - After
+     - Make target
+   * - model self-checks, 351 tests
+     - 231 s of CPU, 262 s on one core
+     - unchanged
+     - ``make test-model``
+   * - MSM model self-checks, 163 tests
+     - 10 s of CPU, 21 s
+     - unchanged
+     - ``make test-msm-model``
+   * - point adder lint, Verilator at 64 bits (whole adder)
+     - 156 s of CPU, the first of four commands in one recipe
+     - the same, beside the 384-bit run and started first
+     - ``make lint-msm-padd-64``
+   * - point adder lint, Verilator at 384 bits (logic outside the
+       multipliers)
+     - 365 s of CPU, the second command of that recipe
+     - the same, beside the 64-bit run and started first
+     - ``make lint-msm-padd-steps``
+   * - point adder lint, slang at 384 and 64 bits
+     - 7 s of CPU
+     - unchanged
+     - ``make lint-msm-padd-slang``
+   * - multiplier lint at 384 bits
+     - 55 s of CPU, 60 s
+     - unchanged
+     - ``make lint-mul-384``
+   * - MSM top level at 64 bits, Verilator
+     - 155 s of CPU, 18 min 24 s
+     - the same, started first
+     - ``make lint-msm-narrow``
+   * - MSM top-level cases, 59 cases, ``TOP_JOBS=2``
+     - 940 s of CPU, 15 min 41 s, load 40 to 45
+     - 1,143 s of CPU, 21 min 14 s, load 47 to 50, on later RTL
+     - ``make test-msm-top``
+   * - NTT top-level cases, ``TOP_JOBS=2``
+     - the first 38 cases, the longest by the estimate, 1,606 s of CPU,
+       when the run was stopped
+     - not measured
+     - ``make test-top``
+   * - deliberate test bugs of the reducer, rows 109 to 117, one job
+     - 44 s of CPU, 169 s
+     - unchanged
+     - ``mutants/mutants.py run --ids``
+
+The two runs of the MSM top-level cases do not show what the scheduling
+change is worth. The second ran under a higher load and on RTL that had
+changed in the queue, loader, register block and scheduler in between,
+and both CPU time and wall time rose. The same 59 cases passed in both.
+
+Of the model self-checks, four tests take 138 s of the 262 s. They
+generate the scripts of the three three-pass cases at ``LOG_ONCHIP`` 10
+(48, 29 and 25 s) and of ``fs_perf_2p20`` (37 s), which ``make test-top``
+generates again for its own runs. The tests were left as they are,
+because the target starts among the first and, at 262 s on one core, is
+expected to end long before the pools.
+
+The coverage builds, ``make formal``, ``make formal-sim`` and the whole
+``make mutants`` were not measured step by step here. Their last figures
+are given in their own sections. ``make check`` itself was not run with
+these changes, so the time of ``.ci/run`` after them is not known.
+
 Long runs
 ---------
 
