@@ -1017,6 +1017,10 @@ one core took two to seven times its CPU time in wall time.
      - 7 s of CPU
      - unchanged
      - ``make lint-msm-padd-slang``
+   * - point adder lint, all four commands
+     - 531 s of CPU, one after the other
+     - 506 s of CPU, 8 min 29 s with ``-j2``, load 25 to 35
+     - ``make lint-msm-padd``
    * - multiplier lint at 384 bits
      - 55 s of CPU, 60 s
      - unchanged
