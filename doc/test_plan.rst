@@ -1018,7 +1018,7 @@ one core took two to seven times its CPU time in wall time.
      - unchanged
      - ``make lint-msm-padd-slang``
    * - point adder lint, all four commands
-     - 531 s of CPU, one after the other
+     - 528 s of CPU, one after the other
      - 506 s of CPU, 8 min 29 s with ``-j2``, load 25 to 35
      - ``make lint-msm-padd``
    * - multiplier lint at 384 bits
