@@ -825,8 +825,8 @@ Results
 runs) in a run of ``.ci/run`` in a clean clone of the final tree. After
 the changes for the top level's synthesis (the loader's registered release
 readiness, the descriptor address and the CSR's read and retry registers)
-it passed all 59 again (1,065 s of CPU time in the runs), and
-``make test-msm-top-verilator`` was not run again. The
+it passed the 59 cases of that revision again (1,065 s of CPU time in
+the runs), and ``make test-msm-top-verilator`` was not run again. The
 full-width cases and the performance runs are listed under Performance and
 full-width runs below. ``make test-msm-top-verilator`` passed its five
 cases on the final design (a build of 50 minutes on one thread, 34 s of
