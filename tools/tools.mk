@@ -78,3 +78,8 @@ MSM_TOP_VLT_BUILD = $(VERILATOR) --binary --timing --assert -Wno-fatal -O2 \
 # an assertion failure is counted and the run goes on, so that every check is reported
 MSM_TOP_VLT_RUN = {build}/Vtb_msm_top +verilator+seed+{seed} +verilator+rand+reset+2 \
   +verilator+error+limit+100 +script={script} +max_cycles={max_cycles}
+
+# MSM engine's unit benches under Verilator, followed by files, top, -G and -Mdir, and their runs
+MSM_UNIT_VLT_BUILD = $(VERILATOR) --binary --timing --assert -Wno-fatal -O1 --x-assign unique \
+  --x-initial unique
+MSM_UNIT_VLT_RUN = +verilator+seed+$(SEED) +verilator+rand+reset+2
