@@ -12,6 +12,9 @@ from pathlib import Path
 COVER_LINE = re.compile(r"^cover (\w+) (\w+) (\d+)\s*$", re.MULTILINE)
 INFO_LINE = re.compile(r"^cover_info (\w+) (\d+)\s*$", re.MULTILINE)
 PLAN_POINT = re.compile(r"^\s*\* - ``(\w+)``")
+# Verilator writes a character of a label that it reserves, such as the second of two
+# underscores, as __0 and its hex code
+ESCAPED = re.compile(r"__0([0-9A-Fa-f]{2})")
 RANGE = re.compile(r"^(\d+)(?:-(\d+))?$")
 REGION = re.compile(r"^/(.*)/\.\./(.*)/$")
 PATTERN = re.compile(r"^/(.*)/$")
@@ -22,11 +25,20 @@ def parse_args():
         description="Merge the coverage data of the top-level cases and check it against the limits "
                     "and the cover points of the test plan.")
     parser.add_argument("--out", required=True, help="folder of the coverage run")
-    parser.add_argument("--cases", nargs="+", required=True)
+    parser.add_argument("--cases", nargs="*", default=[], help="top-level cases in OUT/cases")
+    parser.add_argument("--data", nargs="*", default=[], help="more coverage data files, of unit benches")
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--plan", required=True)
     parser.add_argument("--known-misses", help="cover point bins known to be missed, with reasons")
     parser.add_argument("--rtl", default="rtl")
+    parser.add_argument("--files", nargs="*", default=[],
+                        help="RTL files counted against the limits (every file under --rtl when none)")
+    parser.add_argument("--skip", nargs="*", default=[], help="RTL files left out of the report")
+    parser.add_argument("--shared", nargs="*", default=[],
+                        help="RTL files shown apart, without a limit")
+    parser.add_argument("--cover-source", choices=("log", "data"), default="log",
+                        help="cover point counts from the simulation logs, or from the cover "
+                             "properties in the coverage data, labelled POINT__BIN")
     parser.add_argument("--min-line", type=float, default=90.0)
     parser.add_argument("--min-branch", type=float, default=90.0)
     parser.add_argument("--tool", default=os.environ.get("VERILATOR_COVERAGE", "verilator_coverage"))
@@ -128,17 +140,29 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
+def select(names, globs):
+    return [n for n in names if any(fnmatch.fnmatch(n, g) for g in globs)]
+
+
 def code_coverage(args, points, report_dir):
     rules = read_exclusions(args.exclusions)
-    rtl_files = sorted(str(p) for p in Path(args.rtl).rglob("*.sv"))
+    all_files = sorted(str(p) for p in Path(args.rtl).rglob("*.sv"))
+    reported = [n for n in all_files if n not in select(all_files, args.skip)]
+    counted = select(reported, args.files) if args.files else reported
+    shared = [n for n in select(reported, args.shared) if n not in counted]
+    rtl_files = counted + shared
+    problems = []
+    for glob in args.files + args.shared:
+        if not select(all_files, [glob]):
+            problems.append(f"file pattern {glob} names no RTL source")
     by_file = {}
     for key, entry in points.items():
         if key[3] in ("line", "branch"):
             by_file.setdefault(key[0], []).append((key, entry))
-    problems = []
     rows = []
     uncovered = []
     totals = [0, 0, 0, 0]
+    shared_totals = [0, 0, 0, 0]
 
     for name in rtl_files:
         source = Path(name).read_text().splitlines()
@@ -175,10 +199,11 @@ def code_coverage(args, points, report_dir):
         line_hit = len(line_counts) - len(missed_lines)
         branch_hit = len(branches) - len(missed_branches)
         rows.append((name, line_hit, len(line_counts), branch_hit, len(branches), len(dropped)))
-        totals[0] += line_hit
-        totals[1] += len(line_counts)
-        totals[2] += branch_hit
-        totals[3] += len(branches)
+        sums = shared_totals if name in shared else totals
+        sums[0] += line_hit
+        sums[1] += len(line_counts)
+        sums[2] += branch_hit
+        sums[3] += len(branches)
         if missed_lines or missed_branches:
             uncovered.append(name)
             if missed_lines:
@@ -192,25 +217,35 @@ def code_coverage(args, points, report_dir):
         if rule["lines"] == 0:
             problems.append(f"{rule['where']}: exclusion {rule['glob']} {rule['selector']} matches no line")
     for name in by_file:
-        if name.startswith(args.rtl + "/") and name not in rtl_files:
+        if name.startswith(args.rtl + "/") and name not in all_files:
             problems.append(f"coverage data names {name}, which is not an RTL source")
 
     width = max(len(r[0]) for r in rows)
-    table = [f"{'file':<{width}}  {'lines':>16}  {'branches':>16}  excluded lines"]
-    for name, line_hit, line_total, branch_hit, branch_total, excluded in rows:
+
+    def figures(line_hit, line_total, branch_hit, branch_total):
         line_text = f"{line_hit}/{line_total} {percent(line_hit, line_total):5.1f}%" if line_total else "no points"
         branch_text = (f"{branch_hit}/{branch_total} {percent(branch_hit, branch_total):5.1f}%"
                        if branch_total else "no points")
-        table.append(f"{name:<{width}}  {line_text:>16}  {branch_text:>16}  {excluded}")
+        return f"{line_text:>16}  {branch_text:>16}"
+
+    table = [f"{'file':<{width}}  {'lines':>16}  {'branches':>16}  excluded lines"]
+    for name, line_hit, line_total, branch_hit, branch_total, excluded in rows:
+        if name not in shared:
+            table.append(f"{name:<{width}}  {figures(line_hit, line_total, branch_hit, branch_total)}  {excluded}")
     line_pct = percent(totals[0], totals[1])
     branch_pct = percent(totals[2], totals[3])
-    line_text = f"{totals[0]}/{totals[1]} {line_pct:5.1f}%"
-    branch_text = f"{totals[2]}/{totals[3]} {branch_pct:5.1f}%"
-    table.append(f"{'total':<{width}}  {line_text:>16}  {branch_text:>16}")
+    table.append(f"{'total':<{width}}  {figures(*totals)}")
+    if shared:
+        table.append(f"shared files, without a limit")
+        for name, line_hit, line_total, branch_hit, branch_total, excluded in rows:
+            if name in shared:
+                table.append(f"{name:<{width}}  {figures(line_hit, line_total, branch_hit, branch_total)}  {excluded}")
+        table.append(f"{'shared total':<{width}}  {figures(*shared_totals)}")
     (report_dir / "code.txt").write_text("\n".join(table) + "\n")
     (report_dir / "uncovered.txt").write_text("\n".join(uncovered) + "\n")
     print("\n".join(table))
-    print(f"line coverage {line_pct:.1f}%, branch coverage {branch_pct:.1f}% of the RTL")
+    print(f"line coverage {line_pct:.1f}%, branch coverage {branch_pct:.1f}% of the RTL"
+          + (" outside the shared files" if shared else ""))
     print(f"uncovered lines and branches: {report_dir / 'uncovered.txt'}")
 
     if totals[1] == 0 or totals[3] == 0:
@@ -260,7 +295,25 @@ def read_known_misses(path):
     return known
 
 
-def cover_points(args, logs):
+def data_cover_counts(points):
+    """Counts of the cover properties, labelled POINT__BIN, summed over instances and runs."""
+    counts = {}
+    problems = []
+    for (name, line, _, kind, label), entry in sorted(points.items()):
+        if kind != "user":
+            continue
+        label = ESCAPED.sub(lambda match: chr(int(match.group(1), 16)), label)
+        point, sep, bin_name = label.partition("__")
+        if not sep or not point or not bin_name:
+            problems.append(f"{name}:{line}: cover property {label} is not labelled POINT__BIN")
+            continue
+        counts[(point, bin_name)] = counts.get((point, bin_name), 0) + entry["count"]
+    if not counts:
+        problems.append("no cover properties in the coverage data")
+    return counts, problems
+
+
+def cover_points(args, logs, data_counts=None):
     problems = []
     try:
         known = read_known_misses(args.known_misses)
@@ -269,6 +322,10 @@ def cover_points(args, logs):
         problems.append(str(error))
     hits = {}
     order = []
+    if data_counts is not None:
+        hits = dict(data_counts)
+        order = sorted(data_counts)
+        logs = {}
     for case, text in logs.items():
         found = COVER_LINE.findall(text)
         for line in text.splitlines():
@@ -321,6 +378,11 @@ def main():
 
     data = []
     logs = {}
+    for path in args.data:
+        if Path(path).is_file():
+            data.append(path)
+        else:
+            problems.append(f"no coverage data file {path}")
     for case in args.cases:
         folder = out / "cases" / case
         found = sorted(folder.glob("*.dat"))
@@ -333,6 +395,7 @@ def main():
         else:
             problems.append(f"{case}: no simulation log")
 
+    data_counts = None
     try:
         if not data:
             raise RuntimeError("no coverage data at all")
@@ -342,9 +405,15 @@ def main():
         points = read_points(merged, os.getcwd())
         problems += code_coverage(args, points, report_dir)
         toggle_coverage(points, args.rtl)
+        if args.cover_source == "data":
+            data_counts, found = data_cover_counts(points)
+            problems += found
     except RuntimeError as error:
         problems.append(str(error))
-    problems += cover_points(args, logs)
+    if args.cover_source == "data" and data_counts is None:
+        problems.append("no cover point counts, because the coverage data was not read")
+        data_counts = {}
+    problems += cover_points(args, logs, data_counts)
 
     for problem in problems:
         print(f"coverage: {problem}")
