@@ -417,10 +417,13 @@ cover point.
 Code coverage
 -------------
 
-``make coverage`` builds ``tb_top`` with Verilator at every parameter set
-that its cases use, with line coverage (``--coverage-line``) and the cover
-module, runs the cases in parallel, merges the data files with
-``verilator_coverage`` and reports every file under ``rtl/``. It fails
+``make coverage-ntt`` builds ``tb_top`` with Verilator at every parameter
+set that its cases use, with line coverage (``--coverage-line``) and the
+cover module, runs the cases in parallel, merges the data files with
+``verilator_coverage`` and reports every file under ``rtl/`` outside
+``rtl/msm``. ``make coverage`` runs it beside ``make coverage-msm``, the
+MSM engine's own coverage, which the MSM engine test plan describes, and
+fails when either fails. ``make coverage-ntt`` fails
 when a case fails, when a case leaves no coverage data, when line or branch
 coverage of the RTL is below 90%, or when a cover point bin is zero. The
 case list is ``COVERAGE_CASES`` in ``dv/coverage/coverage.mk``. The
