@@ -675,6 +675,303 @@ Not tested
 - Descriptors changed while the block owns them, and overlapping data,
   whose results are undefined.
 
+Coverage
+--------
+
+``make coverage-msm``, which ``make coverage`` runs beside the NTT
+engine's coverage, measures line and branch coverage of the MSM RTL and
+counts the cover points below, all under Verilator. It builds the
+top-level testbench once, at the narrow build, with line coverage
+(``--coverage-line``), the cover properties (``--coverage-user``) and
+the cover module ``dv/msm/tb/bnt_msm_cover.sv``, which is bound into the
+scheduler, the reducer's chains, the point adder, the controller, the
+queue and the DMA. It runs the cases of ``MSM_COVERAGE_CASES`` on that
+build, and beside them builds and runs the unit benches of
+``MSM_COVERAGE_UNITS`` with the same options, one at a time. The data
+files are merged with ``verilator_coverage`` and reported by
+``dv/coverage/coverage_report.py``, the NTT engine's report, with the
+figures of every file in ``rtl/msm``. The report, the merged data, an
+annotated copy of each source and the list of uncovered lines and
+branches are written to ``build/msm-coverage/report``.
+
+The target fails when a case or a bench fails, when a case or a bench
+leaves no data file, when a line of a data file is not parsed, when line
+or branch coverage of ``rtl/msm`` is below 90%, when an exclusion matches
+no line, when a cover point bin is zero and not listed as a known miss,
+or when a counted cover point is missing from the table below or the
+reverse. Points are merged over instances, builds and runs, and lines and
+branches are counted as the NTT engine test plan describes under Code
+coverage.
+
+The files shared with the NTT engine (the multiplier, the FIFO, the RAM
+wrapper, the prefix adder, the performance counter and the packages
+``bnt_pkg`` and ``bnt_dma_pkg``) are shown apart in the report, without a
+limit, and are not part of the figures of the table below. Their limit is
+checked by the NTT engine's coverage, which runs them at the NTT engine's
+widths. The MSM engine's runs take the multiplier at 64 bits only.
+
+Runs
+~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Runs
+   * - top level, narrow build (c 4, K 2, S 2, ``SCALAR_MODULUS``
+       ``0xfff1``)
+     - the cases of ``MSM_COVERAGE_CASES``
+   * - scheduler, ``sched-c6k4`` and ``sched-c4k1``
+     - the benches of ``make test-msm-sched-c6k4`` and ``-c4k1``
+   * - reducer, ``reduce-c6k3s4``, ``reduce-c5k1s1``, ``reduce-c6k2s8t``,
+       ``reduce-c6k2s8f`` and ``reduce-c10k4s16f``
+     - the benches of ``make test-msm-reduce-*`` of the same builds, with
+       their aborts, one segment, T steps first and the fixed order
+   * - DMA and loader, ``stream-64``
+     - the bench of ``make test-msm-stream-64``
+   * - recoder, ``recoder-10-4-r``
+     - the bench of ``make test-msm-recoder-10-4-r``
+
+The point adder's own bench (``padd-64``) is left out of the list,
+because its build holds another twelve multipliers and cost as much as the
+top level's, while the top level runs every line and branch of the adder.
+``make coverage-msm-unit-padd-64`` runs it alone.
+
+Build and run time
+~~~~~~~~~~~~~~~~~~
+
+The top level is built once, and every case of the list runs on that
+build. Its C++ is compiled without optimization (``COVERAGE_CFLAGS``, as
+for the NTT engine) on ``COVERAGE_BUILD_JOBS`` (2) jobs. In the run of the
+results below the build took 433 s of processor time (797 s of wall-clock
+time on a loaded machine). An earlier build of the same model without the
+cover module took 308 s of wall-clock time, of which 107 s were Verilator's
+conversion and 191 s the C++ compile, with 333 s of user and 15 s of
+system time. The build of ``make test-msm-top-verilator``, optimized on
+one thread, had taken 50 minutes.
+
+Of the 116 MB of C++ that Verilator writes for the top level, 101 MB is
+the multiplier. Verilator writes the sequential logic of each of the
+adder's twelve multiplier instances as functions of their own, with or
+without coverage counters in the multiplier, so the multiplier's code is
+compiled twelve times and a cycle runs through twelve copies of it. A
+Verilator configuration file with ``hier_block`` for ``bnt_mont_mul``,
+built with ``--hierarchical``, made Verilator write the multiplier once as
+a library (9.5 MB of C++), but the top level still kept its own flat copy
+of the multiplier, and the build ended without an executable. The
+coverage build therefore uses no hierarchical blocks. The unoptimized
+model runs a case in 32 to 130 s of processor time, so the case list is
+a chosen subset of the CI cases and not all of them.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/msm/coverage/exclusions.txt`` lists every excluded region with its
+reason, in the form of the NTT engine's list, and the report prints how
+many points each removed and how many of those were hit. Two kinds of
+code are excluded.
+
+- Checker state under ``ifndef SYNTHESIS`` that exists only to feed
+  assertions.
+- Constant functions that compute parameters and tables during
+  elaboration and are never called while the simulation runs (the
+  package's derived values, the adder's b3 and reduction tables, and the
+  recoder's carry threshold).
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are ``cover property`` statements of
+``dv/msm/tb/bnt_msm_cover.sv``, bound into the units named below and
+labelled ``POINT__BIN``. Verilator counts each in the coverage data
+(``--coverage-user``), and the report sums the counts over every run. A
+bin is hit when its condition holds in a cycle outside reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Bins
+     - Counted when
+     - Hit by
+   * - ``retry_queue``
+     - full, rotate, push_at_head_issue, hot_bucket_at_bound
+     - in the scheduler, the retry queue is full, a blocked head moves to
+       the tail, a stream item for a busy bucket is pushed in the cycle
+       that the head issues, or the stream item's bucket is busy while the
+       queue is full and its head does not issue
+     - the scheduler benches, and the top-level cases with many items to
+       one bucket (``scalars_all_equal``, ``point_repeated``)
+   * - ``reduce_pick``
+     - t_first, r_first, lowest_chain, lowest_over_turn, wrap,
+       r_after_t
+     - in the reducer's chains, a T step is chosen while an R step also
+       requests, or the reverse, the lowest of several requesting chains
+       is chosen, a chain below the round-robin turn is chosen while the
+       chain of the turn requests, the turn wraps to a lower chain because
+       none at or above it requests, or a chain's R step is chosen in the
+       cycle after its T step
+     - t_first in ``reduce-c6k2s8t`` (T steps first) only, the others in
+       every top-level job, and lowest_over_turn in none
+   * - ``adder_input``
+     - p_plus_p, p_plus_minus_p, identity_p1, identity_p2
+     - an addition enters the adder with projectively equal operands, with
+       operands that are each other's negation, or with the identity
+       (Z = 0) as its first or second operand
+     - every top-level job (doublings and empty buckets), and
+       p_plus_minus_p in ``points_negated_pairs`` and ``point_repeated``
+   * - ``status``
+     - done, non_canonical, axi_error, aborted, bad_desc
+     - the queue issues a status write with that code
+     - the cases of each outcome
+   * - ``abort``
+     - idle, pass_start, accumulate, acc_drain, reduce, combine, result,
+       result_wait, stop, report
+     - the job's abort rises while the controller is in that state (idle
+       when the queue holds the job before the controller takes it)
+     - ``abort_fetch``, ``abort_before``, ``abort_during`` and
+       ``abort_result_write``, and the known misses below
+   * - ``axi_error``
+     - descriptor, scalars, points, result, status
+     - an error response arrives on a read or write of that kind
+     - ``queue_error_fetch``, ``read_error_scalars_decerr``,
+       ``read_error_points_slverr``, ``write_error_result``,
+       ``queue_error_status``, and the DMA and loader bench
+   * - ``read_split``
+     - page
+     - the DMA splits a chunk request at a 4 KiB boundary
+     - the DMA and loader bench only
+   * - ``read_ids``
+     - exhausted
+     - a chunk request waits with all 31 data IDs in use
+     - the DMA and loader bench only
+
+Known misses
+~~~~~~~~~~~~
+
+``dv/msm/coverage/known_misses.txt`` lists every bin that no run hits,
+with its reason and the case that would hit it. A listed bin that stays at
+zero does not fail the run.
+
+- ``abort``: pass_start, acc_drain, reduce, combine, result, stop and
+  report. The narrow cases abort during the descriptor fetch, during
+  accumulation and during the result write only. ``abort_after_accumulation``
+  aborts in the reduction, but on the default windows, whose build the
+  coverage run leaves out. PASS_START, RESULT and REPORT last one cycle, so
+  only an abort timed to that cycle can hit them.
+- ``reduce_pick``: lowest_over_turn. The fixed order of the reducer benches
+  (``reduce-c6k2s8f`` and ``reduce-c10k4s16f``) never chose a chain below
+  the round-robin turn while the chain of the turn requested, because the
+  chains request in step. In these runs the fixed order therefore picked
+  exactly as the round robin would.
+
+Results
+~~~~~~~
+
+The figures below were measured by ``make coverage-msm COVERAGE_JOBS=2``
+on the RTL of this revision, with the case and bench lists of
+``dv/msm/coverage/coverage.mk`` (20 cases and 9 benches, all passing).
+The run took 1,924 s of wall-clock time and 2,077 s of processor time
+(2,021 s user, 56 s system) on a machine shared with other work, with a
+load average near 50 on 8 cores. The top-level build took 433 s of
+processor time, the cases 1,230 s, and the benches the rest. On two idle
+cores the run would take about 17 minutes, which was not measured. Files
+with no points are omitted. The shared files are not in the totals.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Lines
+     - Branches
+   * - ``bnt_msm_buckets.sv``
+     - 13/13
+     - 12/12
+   * - ``bnt_msm_csr.sv``
+     - 139/139
+     - 72/72
+   * - ``bnt_msm_ctrl.sv``
+     - 80/83
+     - 54/58
+   * - ``bnt_msm_dma.sv``
+     - 121/121
+     - 58/58
+   * - ``bnt_msm_loader.sv``
+     - 175/175
+     - 71/71
+   * - ``bnt_msm_padd_linear.sv``
+     - 45/45
+     - 8/8
+   * - ``bnt_msm_padd_steps.sv``
+     - 6/6
+     - 2/2
+   * - ``bnt_msm_queue.sv``
+     - 59/61
+     - 42/47
+   * - ``bnt_msm_recoder.sv``
+     - 51/51
+     - 23/23
+   * - ``bnt_msm_reduce.sv``
+     - 31/31
+     - 21/21
+   * - ``bnt_msm_reduce_chains.sv``
+     - 343/343
+     - 74/74
+   * - ``bnt_msm_sched.sv``
+     - 62/63
+     - 38/39
+   * - ``bnt_msm_top.sv``
+     - 6/6
+     - 12/12
+   * - total
+     - 1131/1137 (99.5%)
+     - 487/497 (98.0%)
+
+Every cover point bin was hit except the known misses above. The report
+also shows the shared files. The FIFO, the RAM wrapper, the performance
+counter and the multiplier's points were all hit, except the chunk bound
+functions of ``bnt_mul_adder.sv`` (six lines and four branches), which
+run during elaboration and which the NTT engine's list excludes.
+``bnt_pkg.sv`` shows 14 of 239 lines, because most of its functions are
+elaboration constants that the NTT engine's list excludes.
+
+The ten cases ``bad_desc_opcode``, ``abort_before``,
+``read_error_points_slverr``, ``abort_fetch``, ``interrupt``,
+``noncanon_outside_bits``, ``abort_result_write``,
+``points_negated_pairs``, ``write_error_result`` and
+``queue_error_status``, with the benches ``sched-c4k1``,
+``reduce-c5k1s1``, ``reduce-c6k2s8t``, ``reduce-c10k4s16f`` and
+``stream-64``, hit the same lines, branches and bins in that run (the
+report run on their data alone). Their runs took 623 s of processor time
+against 1,230 s for the 20 cases. A run of the target with those lists
+alone has not been made.
+
+Uncovered code
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Code
+     - Reason
+   * - ``bnt_msm_ctrl.sv``
+     - the stop on a failure in ACC_DRAIN, REDUCE and COMBINE, and
+       RESULT held for a second cycle
+     - the abort bins of the same states are known misses, and the write
+       channel is idle whenever the result is offered
+   * - ``bnt_msm_queue.sv``
+     - the tail wrapping to 0 after a status write, the FETCH, START and
+       STATUS states held for a second cycle, and the default state
+     - ``ring_back_to_back`` wraps the ring but is not in the coverage
+       list. The DMA takes a fetch, the controller takes a job and the
+       DMA takes a status write in the first cycle they are offered,
+       because nothing else is in flight then. The default arm is
+       unreachable.
+   * - ``bnt_msm_sched.sv``
+     - the negation of y = 0
+     - no point of a curve without points of order 2 has y = 0
+
 Performance and full-width runs
 -------------------------------
 
