@@ -5,7 +5,7 @@ MSM_COVERAGE_OUT ?= $(BUILD)/msm-coverage
 MSM_COVERAGE_JOBS ?= $(COVERAGE_JOBS)
 
 # Top-level cases, on the narrow build, chosen for the lines, branches and cover points that the
-# unit benches leave, because a run takes 40 to 130 s of CPU at -O0. The other CI builds (K 1
+# unit benches leave, because a run takes 30 to 130 s of CPU at -O0. The other CI builds (K 1
 # and 3, S 1, the default windows) would each cost a build as long as this one, and their
 # generate branches are run by the reducer and scheduler benches.
 MSM_COVERAGE_CASES ?= noncanon_outside_bits noncanon_two_offenders read_error_scalars_decerr \
