@@ -721,21 +721,28 @@ Runs
    * - top level, narrow build (c 4, K 2, S 2, ``SCALAR_MODULUS``
        ``0xfff1``)
      - the cases of ``MSM_COVERAGE_CASES``
-   * - scheduler, ``sched-c6k4`` and ``sched-c4k1``
-     - the benches of ``make test-msm-sched-c6k4`` and ``-c4k1``
-   * - reducer, ``reduce-c6k3s4``, ``reduce-c5k1s1``, ``reduce-c6k2s8t``,
-       ``reduce-c6k2s8f`` and ``reduce-c10k4s16f``
-     - the benches of ``make test-msm-reduce-*`` of the same builds, with
-       their aborts, one segment, T steps first and the fixed order
+   * - scheduler, ``sched-c4k1``
+     - the bench of ``make test-msm-sched-c4k1``
+   * - reducer, ``reduce-c5k1s1``, ``reduce-c6k2s8t`` and
+       ``reduce-c10k4s16f``
+     - the benches of ``make test-msm-reduce-*`` of the same builds: one
+       segment with an abort, T steps first, and the fixed order with an
+       abort
    * - DMA and loader, ``stream-64``
      - the bench of ``make test-msm-stream-64``
-   * - recoder, ``recoder-10-4-r``
-     - the bench of ``make test-msm-recoder-10-4-r``
 
-The point adder's own bench (``padd-64``) is left out of the list,
-because its build holds another twelve multipliers and cost as much as the
-top level's, while the top level runs every line and branch of the adder.
-``make coverage-msm-unit-padd-64`` runs it alone.
+The lists were chosen from a run of 20 cases and 9 benches (the
+scheduler at c 6 and K 4, the reducer at c 6, K 3 and S 4, the fixed
+order at c 6, K 2 and S 8, and the recoder at the default windows besides
+the runs above), which reached the same figures and bins. An earlier run
+of 15 other or shared cases added one branch, which only
+``ring_back_to_back`` hit (see Uncovered code). The remaining CI cases
+have not been run for coverage. The point adder's own bench
+(``padd-64``) is left out, because its build holds another twelve
+multipliers and cost as much as the top level's, while the top level runs
+every line and branch of the adder. ``make coverage-msm-unit-padd-64``
+runs it alone. Other benches and cases can be given to the target in
+``MSM_COVERAGE_UNITS`` and ``MSM_COVERAGE_CASES``.
 
 Build and run time
 ~~~~~~~~~~~~~~~~~~
@@ -760,7 +767,7 @@ built with ``--hierarchical``, made Verilator write the multiplier once as
 a library (9.5 MB of C++), but the top level still kept its own flat copy
 of the multiplier, and the build ended without an executable. The
 coverage build therefore uses no hierarchical blocks. The unoptimized
-model runs a case in 32 to 130 s of processor time, so the case list is
+model runs a case in 31 to 132 s of processor time, so the case list is
 a chosen subset of the CI cases and not all of them.
 
 Exclusions
@@ -800,8 +807,7 @@ bin is hit when its condition holds in a cycle outside reset.
        the tail, a stream item for a busy bucket is pushed in the cycle
        that the head issues, or the stream item's bucket is busy while the
        queue is full and its head does not issue
-     - the scheduler benches, and the top-level cases with many items to
-       one bucket (``scalars_all_equal``, ``point_repeated``)
+     - the scheduler bench, and ``points_negated_pairs``
    * - ``reduce_pick``
      - t_first, r_first, lowest_chain, lowest_over_turn, wrap,
        r_after_t
@@ -819,7 +825,7 @@ bin is hit when its condition holds in a cycle outside reset.
        operands that are each other's negation, or with the identity
        (Z = 0) as its first or second operand
      - every top-level job (doublings and empty buckets), and
-       p_plus_minus_p in ``points_negated_pairs`` and ``point_repeated``
+       p_plus_minus_p in ``points_negated_pairs``
    * - ``status``
      - done, non_canonical, axi_error, aborted, bad_desc
      - the queue issues a status write with that code
@@ -829,14 +835,14 @@ bin is hit when its condition holds in a cycle outside reset.
        result_wait, stop, report
      - the job's abort rises while the controller is in that state (idle
        when the queue holds the job before the controller takes it)
-     - ``abort_fetch``, ``abort_before``, ``abort_during`` and
-       ``abort_result_write``, and the known misses below
+     - ``abort_fetch``, ``abort_before`` and ``abort_result_write``, and
+       the known misses below
    * - ``axi_error``
      - descriptor, scalars, points, result, status
      - an error response arrives on a read or write of that kind
-     - ``queue_error_fetch``, ``read_error_scalars_decerr``,
-       ``read_error_points_slverr``, ``write_error_result``,
-       ``queue_error_status``, and the DMA and loader bench
+     - the DMA and loader bench, and ``interrupt``,
+       ``read_error_points_slverr``, ``write_error_result`` and
+       ``queue_error_status`` (scalars in the bench only)
    * - ``read_split``
      - page
      - the DMA splits a chunk request at a 4 KiB boundary
@@ -870,13 +876,14 @@ Results
 
 The figures below were measured by ``make coverage-msm COVERAGE_JOBS=2``
 on the RTL of this revision, with the case and bench lists of
-``dv/msm/coverage/coverage.mk`` (20 cases and 9 benches, all passing).
-The run took 1,924 s of wall-clock time and 2,077 s of processor time
-(2,021 s user, 56 s system) on a machine shared with other work, with a
-load average near 50 on 8 cores. The top-level build took 433 s of
-processor time, the cases 1,230 s, and the benches the rest. On two idle
-cores the run would take about 17 minutes, which was not measured. Files
-with no points are omitted. The shared files are not in the totals.
+``dv/msm/coverage/coverage.mk`` (10 cases and 5 benches, all passing), on
+a machine shared with other work (a load average of 30 to 50 on 8 cores).
+The run reused the top-level build of the run before it, which had taken
+433 s of processor time (797 s of wall-clock time), and itself took 449 s
+of wall-clock time and 836 s of processor time (812 s user, 24 s system),
+590 s of it in the cases. With the build, that is 1,269 s of processor
+time, or about 11 minutes on two idle cores, which was not measured.
+Files with no points are omitted. The shared files are not in the totals.
 
 .. list-table::
    :header-rows: 1
@@ -935,17 +942,6 @@ run during elaboration and which the NTT engine's list excludes.
 ``bnt_pkg.sv`` shows 14 of 239 lines, because most of its functions are
 elaboration constants that the NTT engine's list excludes.
 
-The ten cases ``bad_desc_opcode``, ``abort_before``,
-``read_error_points_slverr``, ``abort_fetch``, ``interrupt``,
-``noncanon_outside_bits``, ``abort_result_write``,
-``points_negated_pairs``, ``write_error_result`` and
-``queue_error_status``, with the benches ``sched-c4k1``,
-``reduce-c5k1s1``, ``reduce-c6k2s8t``, ``reduce-c10k4s16f`` and
-``stream-64``, hit the same lines, branches and bins in that run (the
-report run on their data alone). Their runs took 623 s of processor time
-against 1,230 s for the 20 cases. A run of the target with those lists
-alone has not been made.
-
 Uncovered code
 ~~~~~~~~~~~~~~
 
@@ -964,7 +960,7 @@ Uncovered code
      - the tail wrapping to 0 after a status write, the FETCH, START and
        STATUS states held for a second cycle, and the default state
      - ``ring_back_to_back`` wraps the ring but is not in the coverage
-       list. The DMA takes a fetch, the controller takes a job and the
+       list, because it takes 224 s of processor time. The DMA takes a fetch, the controller takes a job and the
        DMA takes a status write in the first cycle they are offered,
        because nothing else is in flight then. The default arm is
        unreachable.

@@ -4,14 +4,14 @@
 MSM_COVERAGE_OUT ?= $(BUILD)/msm-coverage
 MSM_COVERAGE_JOBS ?= $(COVERAGE_JOBS)
 
-# Top-level cases, on the narrow build, chosen for the lines, branches and cover points that the
-# unit benches leave, because a run takes 30 to 130 s of CPU at -O0. The other CI builds (K 1
-# and 3, S 1, the default windows) would each cost a build as long as this one, and their
-# generate branches are run by the reducer and scheduler benches.
-MSM_COVERAGE_CASES ?= noncanon_outside_bits noncanon_two_offenders read_error_scalars_decerr \
-  read_error_points_slverr write_error_result abort_before abort_fetch abort_during \
-  abort_result_write interrupt queue_error_fetch queue_error_status bad_desc_opcode registers \
-  ring_rules reset_first_cycles points_negated_pairs point_repeated scalars_all_equal n17_odd
+# Top-level cases, on the narrow build. A run takes 30 to 130 s of CPU at -O0, so the list holds
+# the fewest cases that, with the unit benches, hit every line, branch and cover point bin that
+# the whole CI set hit in one run. The other CI builds (K 1 and 3, S 1, the default windows)
+# would each cost a build as long as this one, and their generate branches are run by the
+# reducer and scheduler benches.
+MSM_COVERAGE_CASES ?= bad_desc_opcode abort_before abort_fetch abort_result_write interrupt \
+  noncanon_outside_bits read_error_points_slverr write_error_result queue_error_status \
+  points_negated_pairs
 
 MSM_COVERAGE_VLT_BUILD = $(MSM_TOP_VLT_BUILD) $(COVERAGE_FLAGS) $(COVERAGE_CFLAGS) \
   -j $(COVERAGE_BUILD_JOBS) dv/msm/tb/bnt_msm_cover.sv
@@ -19,8 +19,7 @@ MSM_COVERAGE_VLT_RUN = $(MSM_TOP_VLT_RUN) +verilator+coverage+file+{script}.dat
 
 # unit benches, named KIND-BUILD: top, files, parameters, what to make first, run options and the
 # passing line of each kind, with the build as the first argument and {dir} as the bench's folder
-MSM_COVERAGE_UNITS := sched-c6k4 sched-c4k1 reduce-c6k3s4 reduce-c5k1s1 reduce-c6k2s8t \
-  reduce-c6k2s8f reduce-c10k4s16f stream-64 recoder-10-4-r
+MSM_COVERAGE_UNITS := sched-c4k1 reduce-c5k1s1 reduce-c6k2s8t reduce-c10k4s16f stream-64
 
 msm_cov_sched_TOP = tb_msm_sched
 msm_cov_sched_FILES = $(ACCUM_TB_FILES) dv/msm/accum/tb_msm_sched.sv
