@@ -862,14 +862,14 @@ zero does not fail the run.
 - ``abort``: pass_start, acc_drain, reduce, combine, result, stop and
   report. The narrow cases abort during the descriptor fetch, during
   accumulation and during the result write only. ``abort_after_accumulation``
-  aborts in the reduction, but on the default windows, whose build the
-  coverage run leaves out. PASS_START, RESULT and REPORT last one cycle, so
+  aborts 3,000 cycles after the last point read of the last pass, in its
+  reduction or in the combination, but on the default windows, whose build
+  the coverage run leaves out. PASS_START, RESULT and REPORT last one cycle, so
   only an abort timed to that cycle can hit them.
 - ``reduce_pick``: lowest_over_turn. The fixed order of the reducer benches
   (``reduce-c6k2s8f`` and ``reduce-c10k4s16f``) never chose a chain below
-  the round-robin turn while the chain of the turn requested, because the
-  chains request in step. In these runs the fixed order therefore picked
-  exactly as the round robin would.
+  the round-robin turn while the chain of the turn requested, so in these
+  runs the fixed order picked exactly as the round robin would.
 
 Results
 ~~~~~~~
