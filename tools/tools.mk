@@ -84,3 +84,8 @@ SYNTH_REPORT = $(PYTHON) tools/synth_report.py
 MSM_GLS_SIM_RUN = $(SIM_TOOL) sim -nospecify +define+BNT_NETLIST $(GLS_NETLIST) $(ASAP7_CELL_MODELS) \
   -F dv/macros/macros.f -f dv/msm/tb/tb.f --top tb_msm_top --seed {seed} --cache {build} {params} \
   +script={script} +max_cycles={max_cycles}
+
+# MSM engine's unit benches under Verilator, followed by files, top, -G and -Mdir, and their runs
+MSM_UNIT_VLT_BUILD = $(VERILATOR) --binary --timing --assert -Wno-fatal -O1 --x-assign unique \
+  --x-initial unique
+MSM_UNIT_VLT_RUN = +verilator+seed+$(SEED) +verilator+rand+reset+2
