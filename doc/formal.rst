@@ -451,8 +451,8 @@ Loader bound
 ``loader.order`` proves the release order for every N and every order of
 beats. ``loader.bad`` is bounded at depth 16, which covers a pass start,
 the first chunk's requests and the beats of its first few items in any
-order, with errors and aborts, so that the first three or four items are
-checked and released or reported. It does not reach a second chunk or the
+order, with errors and aborts, so that the first few items are checked
+and released or reported. It does not reach a second chunk or the
 reuse of a slot, which need at least 40 beats at one beat a cycle. The
 checks of later chunks are covered by the simulation of the same harness
 and by ``make test-msm-stream``. A depth of 20 took more than 6 minutes of
@@ -536,8 +536,9 @@ it, that of ``seq.any_slot`` (165 and 178 seconds in two runs). The rows of
 their harnesses changed, one proof at a time, with a load average of about 17 on the
 machine. The MSM rows were measured two proofs at a time with a load
 average of about 45, and their CPU time is the user time that
-``/usr/bin/time`` reports, 348 seconds in all, of which ``loader.bad``
-takes 166.
+``/usr/bin/time`` reports, 316 seconds in all, of which ``loader.bad``
+takes 136. The loader rows are from the loader that registers its release
+readiness a cycle ahead.
 
 .. list-table::
    :header-rows: 1
@@ -616,12 +617,12 @@ takes 166.
      - 8, 27, 65, 18
    * - ``loader.order``
      - k-induction, depth 3
-     - 56
-     - 27
+     - 43
+     - 25
    * - ``loader.bad``
      - bounded, depth 16
-     - 339
-     - 166
+     - 283
+     - 136
 
 ``make formal-sim`` runs the harnesses under their random testbenches
 (20,000 cycles each) with the twins bound in. Each run also fails when it
@@ -769,7 +770,7 @@ project.
    * - ``bnt_msm_loader``
      - a point at infinity with a nonzero y not taken as offending
      - ``loader_stop_at_bad``, ``loader_done_clean``
-     - ``loader_lowest_bad`` fails at step 11
+     - ``loader_lowest_bad`` fails at step 12
    * - ``bnt_msm_loader``
      - items after an offending item not dropped
      - ``loader_release_order``
@@ -799,8 +800,8 @@ Known issues
   environment, because a failed status write makes its job run again and
   write its status a second time.
 
-* ``loader.bad`` is bounded at depth 16, which reaches only the first
-  three or four items of a pass, so the report of the lowest offender in a
+* ``loader.bad`` is bounded at depth 16, which reaches only the first few
+  items of a pass, so the report of the lowest offender in a
   later chunk and after the reuse of a slot rests on simulation. The
   release order is proved for every N.
 
