@@ -442,21 +442,22 @@ without a bound on each, while the bucket itself never idles. The proofs
 hold for Q of 3, 4 and 8. A bounded search at Q = 3 found waits of exactly
 3 cycles in the queue and 3 at the input, so both bounds are reached. At
 the engine's Q of 32 the bounds are 61 and 32 cycles, which the argument
-gives but no proof checks, because the k-induction step at 32 had not
-finished after 10 minutes.
+gives but no proof checks, because the k-induction step at 16 and at 32
+had not finished after 10 minutes.
 
 Loader bound
 ~~~~~~~~~~~~
 
 ``loader.order`` proves the release order for every N and every order of
 beats. ``loader.bad`` is bounded at depth 16, which covers a pass start,
-the first chunk's requests and the beats of its first few items in any
-order, with errors and aborts, so that the first few items are checked
-and released or reported. It does not reach a second chunk or the
-reuse of a slot, which need at least 40 beats at one beat a cycle. The
-checks of later chunks are covered by the simulation of the same harness
-and by ``make test-msm-stream``. A depth of 20 took more than 6 minutes of
-CPU time under load and was stopped.
+the first chunk's requests and the beats of its first items in any order,
+with errors and aborts. ``loader.reach`` searches the same depth for a
+release and for a report of item 1 and finds both at step 14, while item 2
+is reached by neither within 16 steps. The bounded proof therefore checks
+the report of the lower of the first two items, with the beats of the
+second allowed to arrive first. It does not reach a third item, a second
+chunk or the reuse of a slot. The checks of later items are covered by the
+simulation of the same harness and by ``make test-msm-stream``.
 
 Environments
 ------------
@@ -536,9 +537,9 @@ it, that of ``seq.any_slot`` (165 and 178 seconds in two runs). The rows of
 their harnesses changed, one proof at a time, with a load average of about 17 on the
 machine. The MSM rows were measured two proofs at a time with a load
 average of about 45, and their CPU time is the user time that
-``/usr/bin/time`` reports, 316 seconds in all, of which ``loader.bad``
-takes 136. The loader rows are from the loader that registers its release
-readiness a cycle ahead.
+``/usr/bin/time`` reports, 440 seconds in all, of which ``loader.bad``
+and ``loader.reach`` take 118 and 141. The loader rows are from the loader
+that registers its release readiness a cycle ahead.
 
 .. list-table::
    :header-rows: 1
@@ -617,12 +618,16 @@ readiness a cycle ahead.
      - 8, 27, 65, 18
    * - ``loader.order``
      - k-induction, depth 3
-     - 43
-     - 25
+     - 53
+     - 26
    * - ``loader.bad``
      - bounded, depth 16
-     - 283
-     - 136
+     - 237
+     - 118
+   * - ``loader.reach``
+     - cover, depth 16
+     - 277
+     - 141
 
 ``make formal-sim`` runs the harnesses under their random testbenches
 (20,000 cycles each) with the twins bound in. Each run also fails when it
@@ -800,15 +805,15 @@ Known issues
   environment, because a failed status write makes its job run again and
   write its status a second time.
 
-* ``loader.bad`` is bounded at depth 16, which reaches only the first few
-  items of a pass, so the report of the lowest offender in a
-  later chunk and after the reuse of a slot rests on simulation. The
-  release order is proved for every N.
+* ``loader.bad`` is bounded at depth 16, which reaches only the first two
+  items of a pass (``loader.reach``), so the report of the lowest
+  offender among later items, in a later chunk and after the reuse of a
+  slot rests on simulation. The release order is proved for every N.
 
 * The scheduler's wait bounds are proved at ``QUEUE_DEPTH`` 3, 4 and 8.
   The engine's depth of 32 is covered by the argument under Scheduler wait
-  bound and by simulation, because the k-induction step at 32 did not
-  finish in 10 minutes.
+  bound and by simulation, because the k-induction step at 16 and at 32
+  did not finish in 10 minutes.
 
 * The reducer proofs read the flags of ``bnt_msm_reduce_first``,
   ``bnt_msm_reduce_second`` and ``bnt_msm_reduce_chains`` and the

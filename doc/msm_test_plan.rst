@@ -690,7 +690,7 @@ proofs.
    * - loader
      - the lowest offending index reported, nothing released at or after
        an offending or failed item
-     - bounded, depth 16 (the first items of a pass)
+     - bounded, depth 16 (the first two items of a pass)
 
 Not tested
 ----------

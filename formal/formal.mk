@@ -7,7 +7,7 @@ FORMAL_TIMEOUT ?= 1800
 FORMAL_PROOFS := fifo.depth3 fifo.depth4 fifo.depth16 dma.tags cmdq.ring5 seq.owners seq.any_slot \
   mul.prefix mul.adder mul.adder_wide mul.leaf mul.tree mul.product mul.low mul.reduce mul.full \
   sched.queue3 sched.queue4 sched.queue8 reduce.k1s4 reduce.k2s4 reduce.k4s2 reduce.k2s2t \
-  loader.order loader.bad
+  loader.order loader.bad loader.reach
 FORMAL_SBY_fifo := fifo.sby
 FORMAL_SBY_dma := dma.sby
 FORMAL_SBY_cmdq := cmdq.sby

@@ -34,7 +34,13 @@ module bnt_msm_loader_formal
     output logic o_env_beat,
     output logic o_ok_order,
     output logic o_ok_state,
-    output logic o_ok_bad
+    output logic o_ok_bad,
+
+    // release and report, for the reach of the bounded proof
+    output logic                   o_pop,
+    output logic [MSM_INDEX_W-1:0] o_index,
+    output logic                   o_bad_valid,
+    output logic [MSM_INDEX_W-1:0] o_bad_index
 );
 
   localparam int unsigned SLOT_ITEM_W = $clog2(CHUNK_POINTS);
@@ -113,6 +119,10 @@ module bnt_msm_loader_formal
   );
 
   assign pop = valid && i_ready;
+  assign o_pop = pop;
+  assign o_index = index;
+  assign o_bad_valid = bad_valid;
+  assign o_bad_index = bad_index;
   assign chunk_hs = chunk_valid && i_chunk_ready;
 
   // beats requested and not yet returned, which the DMA returns once each in any order

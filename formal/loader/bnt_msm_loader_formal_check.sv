@@ -22,6 +22,10 @@ module bnt_msm_loader_formal_check (
   wire ok_order;
   wire ok_state;
   wire ok_bad;
+  wire pop;
+  wire [25:0] index;
+  wire bad_valid;
+  wire [25:0] bad_index;
 
   bnt_msm_loader_formal u_harness (
       .i_clk        (i_clk),
@@ -44,7 +48,11 @@ module bnt_msm_loader_formal_check (
       .o_env_beat   (env_beat),
       .o_ok_order   (ok_order),
       .o_ok_state   (ok_state),
-      .o_ok_bad     (ok_bad)
+      .o_ok_bad     (ok_bad),
+      .o_pop        (pop),
+      .o_index      (index),
+      .o_bad_valid  (bad_valid),
+      .o_bad_index  (bad_index)
   );
 
   always @(posedge i_clk) begin
@@ -54,6 +62,10 @@ module bnt_msm_loader_formal_check (
     loader_state : assert (ok_state);
 `ifndef LOADER_ORDER_ONLY
     loader_lowest_bad : assert (ok_bad);
+`endif
+`ifdef LOADER_REACH
+    loader_second_released : cover (rst_n && pop && index == 1);
+    loader_second_reported : cover (rst_n && bad_valid && bad_index == 1);
 `endif
   end
 

@@ -1,4 +1,4 @@
-// port list of the register-file macro that holds the scalar RAM, made a cut point in the proof
+// port list of the register-file macro that holds the scalar RAM, whose read data the proof cuts
 module fakeregfile_64x64 (
     input         rclk,
     input         wclk,

@@ -65,7 +65,11 @@ module bnt_msm_loader_formal_tb
       .o_env_beat   (env_beat),
       .o_ok_order   (ok_order),
       .o_ok_state   (ok_state),
-      .o_ok_bad     (ok_bad)
+      .o_ok_bad     (ok_bad),
+      .o_pop        (),
+      .o_index      (),
+      .o_bad_valid  (),
+      .o_bad_index  ()
   );
 
   // memory image of item i, with one offender of a random kind and one item with read errors
