@@ -437,10 +437,12 @@ Q cycles.
 
 The harness counts the consecutive cycles in which the watched entry, or
 the head of the input FIFO, waits with its bucket free and restarts the
-count when the bucket is busy. Entries of one bucket thus take turns
-without a bound on each, while the bucket itself never idles. The proofs
-hold for Q of 3, 4 and 8. A bounded search at Q = 3 found waits of exactly
-3 cycles in the queue and 3 at the input, so both bounds are reached. At
+count when the bucket is busy. An entry whose bucket is taken by another
+item of the same bucket starts its count anew, so the bound holds for
+waits with the bucket free, not for an entry's whole stay in the queue.
+The proofs hold for Q of 3, 4 and 8. A bounded search at Q = 3, with each
+bound lowered by one in a copy of the harness, found waits of exactly 3
+cycles in the queue and 3 at the input, so both bounds are reached. At
 the engine's Q of 32 the bounds are 61 and 32 cycles, which the argument
 gives but no proof checks, because the k-induction step at 16 and at 32
 had not finished after 10 minutes.
