@@ -459,7 +459,9 @@ is reached by neither within 16 steps. The bounded proof therefore checks
 the report of the lower of the first two items, with the beats of the
 second allowed to arrive first. It does not reach a third item, a second
 chunk or the reuse of a slot. The checks of later items are covered by the
-simulation of the same harness and by ``make test-msm-stream``.
+simulation of the same harness and by ``make test-msm-stream``. A run at
+depth 20 had checked 18 steps after 11 minutes of CPU time and was
+stopped.
 
 Environments
 ------------
