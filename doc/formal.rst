@@ -437,26 +437,31 @@ Q cycles.
 
 The harness counts the consecutive cycles in which the watched entry, or
 the head of the input FIFO, waits with its bucket free and restarts the
-count when the bucket is busy. Entries of one bucket thus take turns
-without a bound on each, while the bucket itself never idles. The proofs
-hold for Q of 3, 4 and 8. A bounded search at Q = 3 found waits of exactly
-3 cycles in the queue and 3 at the input, so both bounds are reached. At
+count when the bucket is busy. An entry whose bucket is taken by another
+item of the same bucket starts its count anew, so the bound holds for
+waits with the bucket free, not for an entry's whole stay in the queue.
+The proofs hold for Q of 3, 4 and 8. A bounded search at Q = 3, with each
+bound lowered by one in a copy of the harness, found waits of exactly 3
+cycles in the queue and 3 at the input, so both bounds are reached. At
 the engine's Q of 32 the bounds are 61 and 32 cycles, which the argument
-gives but no proof checks, because the k-induction step at 32 had not
-finished after 10 minutes.
+gives but no proof checks, because the k-induction step at 16 and at 32
+had not finished after 10 minutes.
 
 Loader bound
 ~~~~~~~~~~~~
 
 ``loader.order`` proves the release order for every N and every order of
 beats. ``loader.bad`` is bounded at depth 16, which covers a pass start,
-the first chunk's requests and the beats of its first few items in any
-order, with errors and aborts, so that the first three or four items are
-checked and released or reported. It does not reach a second chunk or the
-reuse of a slot, which need at least 40 beats at one beat a cycle. The
-checks of later chunks are covered by the simulation of the same harness
-and by ``make test-msm-stream``. A depth of 20 took more than 6 minutes of
-CPU time under load and was stopped.
+the first chunk's requests and the beats of its first items in any order,
+with errors and aborts. ``loader.reach`` searches the same depth for a
+release and for a report of item 1 and finds both at step 14, while item 2
+is reached by neither within 16 steps. The bounded proof therefore checks
+the report of the lower of the first two items, with the beats of the
+second allowed to arrive first. It does not reach a third item, a second
+chunk or the reuse of a slot. The checks of later items are covered by the
+simulation of the same harness and by ``make test-msm-stream``. A run at
+depth 20 had checked 18 steps after 11 minutes of CPU time and was
+stopped.
 
 Environments
 ------------
@@ -536,8 +541,9 @@ it, that of ``seq.any_slot`` (165 and 178 seconds in two runs). The rows of
 their harnesses changed, one proof at a time, with a load average of about 17 on the
 machine. The MSM rows were measured two proofs at a time with a load
 average of about 45, and their CPU time is the user time that
-``/usr/bin/time`` reports, 348 seconds in all, of which ``loader.bad``
-takes 166.
+``/usr/bin/time`` reports, 440 seconds in all, of which ``loader.bad``
+and ``loader.reach`` take 118 and 141. The loader rows are from the loader
+that registers its release readiness a cycle ahead.
 
 .. list-table::
    :header-rows: 1
@@ -616,12 +622,16 @@ takes 166.
      - 8, 27, 65, 18
    * - ``loader.order``
      - k-induction, depth 3
-     - 56
-     - 27
+     - 53
+     - 26
    * - ``loader.bad``
      - bounded, depth 16
-     - 339
-     - 166
+     - 237
+     - 118
+   * - ``loader.reach``
+     - cover, depth 16
+     - 277
+     - 141
 
 ``make formal-sim`` runs the harnesses under their random testbenches
 (20,000 cycles each) with the twins bound in. Each run also fails when it
@@ -769,7 +779,7 @@ project.
    * - ``bnt_msm_loader``
      - a point at infinity with a nonzero y not taken as offending
      - ``loader_stop_at_bad``, ``loader_done_clean``
-     - ``loader_lowest_bad`` fails at step 11
+     - ``loader_lowest_bad`` fails at step 12
    * - ``bnt_msm_loader``
      - items after an offending item not dropped
      - ``loader_release_order``
@@ -799,15 +809,15 @@ Known issues
   environment, because a failed status write makes its job run again and
   write its status a second time.
 
-* ``loader.bad`` is bounded at depth 16, which reaches only the first
-  three or four items of a pass, so the report of the lowest offender in a
-  later chunk and after the reuse of a slot rests on simulation. The
-  release order is proved for every N.
+* ``loader.bad`` is bounded at depth 16, which reaches only the first two
+  items of a pass (``loader.reach``), so the report of the lowest
+  offender among later items, in a later chunk and after the reuse of a
+  slot rests on simulation. The release order is proved for every N.
 
 * The scheduler's wait bounds are proved at ``QUEUE_DEPTH`` 3, 4 and 8.
   The engine's depth of 32 is covered by the argument under Scheduler wait
-  bound and by simulation, because the k-induction step at 32 did not
-  finish in 10 minutes.
+  bound and by simulation, because the k-induction step at 16 and at 32
+  did not finish in 10 minutes.
 
 * The reducer proofs read the flags of ``bnt_msm_reduce_first``,
   ``bnt_msm_reduce_second`` and ``bnt_msm_reduce_chains`` and the
