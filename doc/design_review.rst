@@ -401,6 +401,12 @@ they run under ``make test``.
          ``test-msm-reduce-c10k4s16f`` (the lowest chain first)
        * the reducer's assertion that no addition reads a state with an
          addition pending on it
+       * the reducer proofs of ``make formal`` (R before T on every chain,
+         U before V, no read of a state with an addition pending), at four
+         builds. In the runs of the two fixed-order benches the lowest chain
+         was never below the round-robin turn while the turn's chain
+         requested, so those benches order the additions as the round robin
+         does.
    * - M3
      - Scalars at a 32-byte aligned base span one beat more than a chunk's
        burst, so a chunk missed its last scalar and every beat's halves
@@ -462,3 +468,53 @@ they run under ``make test``.
        ``FIELD_W`` 64 with ``SCALAR_MODULUS`` r and the default windows.
      - ``noncanon_*`` cases, ``make test-msm-stream`` (the DMA and
        loader), ``make test-msm-perf-2p16``
+
+MSM engine RTL findings
+-----------------------
+
+The rows below are faults of the MSM engine's RTL found after its review
+by the top-level cases and the performance runs. Each is fixed in the RTL
+of this revision. Synthesis of the top level, the coverage runs and the
+proofs of the scheduler, reducer and loader found no fault in the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 10 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - B1
+     - A clean job after a NON_CANONICAL job reported that job's offender
+       (status 0x3 with the earlier job's ``ERR_INDEX``) and wrote no
+       result, because the controller took the loader's flag in the cycle
+       that started the pass.
+     - wrong status
+     - The controller takes the loader's offender only while a pass
+       accumulates.
+     - ``noncanon_then_clean`` and the other ``noncanon_*`` cases
+   * - B2
+     - ``o_axi_rready``, ``o_axi_bready`` and ``o_axi_wvalid`` were high
+       in the first cycle of reset from a random start state.
+     - protocol violation
+     - The valid and ready outputs are gated with the reset input, so
+       they are low from the first cycle of reset.
+     - ``reset_first_cycles``, ``reset_mid_job``
+   * - B3
+     - On an abort the loader withdrew an item it was offering to the
+       recoder.
+     - protocol violation
+     - An offered item stays until taken or until the pass ends.
+     - ``noncanon_last_chunk``, with the recoder's input-stability
+       assertion
+   * - B4
+     - The retry queue waited on its head, so the 29 buckets of the top
+       window filled it and the last pass issued in about 25% of its
+       cycles (adder utilization 64.9% at N = 4,096).
+     - missed throughput
+     - A blocked head rotates to the tail whenever the queue's push port is
+       free.
+     - ``make test-msm-perf-4096`` (69.1%), ``make test-msm-perf-2p16``
+       (85.9%, target 85%)
