@@ -822,7 +822,11 @@ Results
 -------
 
 ``make test-msm-top`` passed all 59 cases (1,226 s of CPU time in the
-runs) in a run of ``.ci/run`` in a clean clone of the final tree. The
+runs) in a run of ``.ci/run`` in a clean clone of the final tree. After
+the changes for the top level's synthesis (the loader's registered release
+readiness, the descriptor address and the CSR's read and retry registers)
+it passed the 59 cases of that revision again (1,065 s of CPU time in
+the runs), and ``make test-msm-top-verilator`` was not run again. The
 full-width cases and the performance runs are listed under Performance and
 full-width runs below. ``make test-msm-top-verilator`` passed its five
 cases on the final design (a build of 50 minutes on one thread, 34 s of
@@ -905,6 +909,14 @@ the current one.
 The non-canonical kinds passed as the only job after reset
 (``noncanon_first_*``) throughout.
 
+After the loader's release readiness was registered a cycle ahead,
+``perf_counters`` failed eight write checks: a status beat was accepted a
+cycle before its address, which AXI allows, and the testbench's write
+checker had dropped a beat that found no burst. Its bursts were then out of
+step, and every later beat was checked against the wrong burst. The
+checker now holds such beats until their address arrives, and the case
+passes.
+
 Proofs
 ------
 
@@ -936,7 +948,7 @@ proofs.
    * - loader
      - the lowest offending index reported, nothing released at or after
        an offending or failed item
-     - bounded, depth 16 (the first items of a pass)
+     - bounded, depth 16 (the first two items of a pass)
 
 Not tested
 ----------
@@ -960,6 +972,299 @@ Not tested
   is free.
 - Descriptors changed while the block owns them, and overlapping data,
   whose results are undefined.
+
+Coverage
+--------
+
+``make coverage-msm``, which ``make coverage`` runs beside the NTT
+engine's coverage, measures line and branch coverage of the MSM RTL and
+counts the cover points below, all under Verilator. It builds the
+top-level testbench once, at the narrow build, with line coverage
+(``--coverage-line``), the cover properties (``--coverage-user``) and
+the cover module ``dv/msm/tb/bnt_msm_cover.sv``, which is bound into the
+scheduler, the reducer's chains, the point adder, the controller, the
+queue and the DMA. It runs the cases of ``MSM_COVERAGE_CASES`` on that
+build, and beside them builds and runs the unit benches of
+``MSM_COVERAGE_UNITS`` with the same options, one at a time. The data
+files are merged with ``verilator_coverage`` and reported by
+``dv/coverage/coverage_report.py``, the NTT engine's report, with the
+figures of every file in ``rtl/msm``. The report, the merged data, an
+annotated copy of each source and the list of uncovered lines and
+branches are written to ``build/msm-coverage/report``.
+
+The target fails when a case or a bench fails, when a case or a bench
+leaves no data file, when a line of a data file is not parsed, when line
+or branch coverage of ``rtl/msm`` is below 90%, when an exclusion matches
+no line, when a cover point bin is zero and not listed as a known miss,
+or when a counted cover point is missing from the table below or the
+reverse. Points are merged over instances, builds and runs, and lines and
+branches are counted as the NTT engine test plan describes under Code
+coverage.
+
+The files shared with the NTT engine (the multiplier, the FIFO, the RAM
+wrapper, the prefix adder, the performance counter and the packages
+``bnt_pkg`` and ``bnt_dma_pkg``) are shown apart in the report, without a
+limit, and are not part of the figures of the table below. Their limit is
+checked by the NTT engine's coverage, which runs them at the NTT engine's
+widths. The MSM engine's runs take the multiplier at 64 bits only.
+
+Runs
+~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Runs
+   * - top level, narrow build (c 4, K 2, S 2, ``SCALAR_MODULUS``
+       ``0xfff1``)
+     - the cases of ``MSM_COVERAGE_CASES``
+   * - scheduler, ``sched-c4k1``
+     - the bench of ``make test-msm-sched-c4k1``
+   * - reducer, ``reduce-c5k1s1``, ``reduce-c6k2s8t`` and
+       ``reduce-c10k4s16f``
+     - the benches of ``make test-msm-reduce-*`` of the same builds: one
+       segment with an abort, T steps first, and the fixed order with an
+       abort
+   * - DMA and loader, ``stream-64``
+     - the bench of ``make test-msm-stream-64``
+
+The lists were chosen from a run of 20 cases and 9 benches (the
+scheduler at c 6 and K 4, the reducer at c 6, K 3 and S 4, the fixed
+order at c 6, K 2 and S 8, and the recoder at the default windows besides
+the runs above), which reached the same figures and bins. An earlier run
+of 15 other or shared cases added one branch, which only
+``ring_back_to_back`` hit (see Uncovered code). The remaining CI cases
+have not been run for coverage. The point adder's own bench
+(``padd-64``) is left out, because its build holds another twelve
+multipliers and cost as much as the top level's, while the top level runs
+every line and branch of the adder. ``make coverage-msm-unit-padd-64``
+runs it alone. Other benches and cases can be given to the target in
+``MSM_COVERAGE_UNITS`` and ``MSM_COVERAGE_CASES``.
+
+Build and run time
+~~~~~~~~~~~~~~~~~~
+
+The top level is built once, and every case of the list runs on that
+build. Its C++ is compiled without optimization (``COVERAGE_CFLAGS``, as
+for the NTT engine) on ``COVERAGE_BUILD_JOBS`` (2) jobs. In the run of the
+results below the build took 433 s of processor time (797 s of wall-clock
+time on a loaded machine). An earlier build of the same model without the
+cover module took 308 s of wall-clock time, of which 107 s were Verilator's
+conversion and 191 s the C++ compile, with 333 s of user and 15 s of
+system time. The build of ``make test-msm-top-verilator``, optimized on
+one thread, had taken 50 minutes.
+
+Of the 116 MB of C++ that Verilator writes for the top level, 101 MB is
+the multiplier. Verilator writes the sequential logic of each of the
+adder's twelve multiplier instances as functions of their own, with or
+without coverage counters in the multiplier, so the multiplier's code is
+compiled twelve times and a cycle runs through twelve copies of it. A
+Verilator configuration file with ``hier_block`` for ``bnt_mont_mul``,
+built with ``--hierarchical``, made Verilator write the multiplier once as
+a library (9.5 MB of C++), but the top level still kept its own flat copy
+of the multiplier, and the build ended without an executable. The
+coverage build therefore uses no hierarchical blocks. The unoptimized
+model runs a case in 31 to 132 s of processor time, so the case list is
+a chosen subset of the CI cases and not all of them.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/msm/coverage/exclusions.txt`` lists every excluded region with its
+reason, in the form of the NTT engine's list, and the report prints how
+many points each removed and how many of those were hit. Two kinds of
+code are excluded.
+
+- Checker state under ``ifndef SYNTHESIS`` that exists only to feed
+  assertions.
+- Constant functions that compute parameters and tables during
+  elaboration and are never called while the simulation runs (the
+  package's derived values, the adder's b3 and reduction tables, and the
+  recoder's carry threshold).
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are ``cover property`` statements of
+``dv/msm/tb/bnt_msm_cover.sv``, bound into the units named below and
+labelled ``POINT__BIN``. Verilator counts each in the coverage data
+(``--coverage-user``), and the report sums the counts over every run. A
+bin is hit when its condition holds in a cycle outside reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Bins
+     - Counted when
+     - Hit by
+   * - ``retry_queue``
+     - full, rotate, push_at_head_issue, hot_bucket_at_bound
+     - in the scheduler, the retry queue is full, a blocked head moves to
+       the tail, a stream item for a busy bucket is pushed in the cycle
+       that the head issues, or the stream item's bucket is busy while the
+       queue is full and its head does not issue
+     - the scheduler bench, and ``points_negated_pairs``
+   * - ``reduce_pick``
+     - t_first, r_first, lowest_chain, lowest_over_turn, wrap,
+       r_after_t
+     - in the reducer's chains, a T step is chosen while an R step also
+       requests, or the reverse, the lowest of several requesting chains
+       is chosen, a chain below the round-robin turn is chosen while the
+       chain of the turn requests, the turn wraps to a lower chain because
+       none at or above it requests, or a chain's R step is chosen in the
+       cycle after its T step
+     - t_first in ``reduce-c6k2s8t`` (T steps first) only, the others in
+       every top-level job, and lowest_over_turn in none
+   * - ``adder_input``
+     - p_plus_p, p_plus_minus_p, identity_p1, identity_p2
+     - an addition enters the adder with projectively equal operands, with
+       operands that are each other's negation, or with the identity
+       (Z = 0) as its first or second operand
+     - every top-level job (doublings and empty buckets), and
+       p_plus_minus_p in ``points_negated_pairs``
+   * - ``status``
+     - done, non_canonical, axi_error, aborted, bad_desc
+     - the queue issues a status write with that code
+     - the cases of each outcome
+   * - ``abort``
+     - idle, pass_start, accumulate, acc_drain, reduce, combine, result,
+       result_wait, stop, report
+     - the job's abort rises while the controller is in that state (idle
+       when the queue holds the job before the controller takes it)
+     - ``abort_fetch``, ``abort_before`` and ``abort_result_write``, and
+       the known misses below
+   * - ``axi_error``
+     - descriptor, scalars, points, result, status
+     - an error response arrives on a read or write of that kind
+     - the DMA and loader bench, and ``interrupt``,
+       ``read_error_points_slverr``, ``write_error_result`` and
+       ``queue_error_status`` (scalars in the bench only)
+   * - ``read_split``
+     - page
+     - the DMA splits a chunk request at a 4 KiB boundary
+     - the DMA and loader bench only
+   * - ``read_ids``
+     - exhausted
+     - a chunk request waits with all 31 data IDs in use
+     - the DMA and loader bench only
+
+Known misses
+~~~~~~~~~~~~
+
+``dv/msm/coverage/known_misses.txt`` lists every bin that no run hits,
+with its reason and the case that would hit it. A listed bin that stays at
+zero does not fail the run.
+
+- ``abort``: pass_start, acc_drain, reduce, combine, result, stop and
+  report. The narrow cases abort during the descriptor fetch, during
+  accumulation and during the result write only. ``abort_after_accumulation``
+  aborts 3,000 cycles after the last point read of the last pass, in its
+  reduction or in the combination, but on the default windows, whose build
+  the coverage run leaves out. PASS_START, RESULT and REPORT last one cycle, so
+  only an abort timed to that cycle can hit them.
+- ``reduce_pick``: lowest_over_turn. The fixed order of the reducer benches
+  (``reduce-c6k2s8f`` and ``reduce-c10k4s16f``) never chose a chain below
+  the round-robin turn while the chain of the turn requested, so in these
+  runs the fixed order picked exactly as the round robin would.
+
+Results
+~~~~~~~
+
+The figures below were measured by ``make coverage-msm COVERAGE_JOBS=2``
+on the RTL of this revision, with the case and bench lists of
+``dv/msm/coverage/coverage.mk`` (10 cases and 5 benches, all passing), on
+a machine shared with other work (a load average of 30 to 50 on 8 cores).
+The run reused the top-level build of the run before it, which had taken
+433 s of processor time (797 s of wall-clock time), and itself took 449 s
+of wall-clock time and 836 s of processor time (812 s user, 24 s system),
+590 s of it in the cases. With the build, that is 1,269 s of processor
+time, or about 11 minutes on two idle cores, which was not measured.
+Files with no points are omitted. The shared files are not in the totals.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Lines
+     - Branches
+   * - ``bnt_msm_buckets.sv``
+     - 13/13
+     - 12/12
+   * - ``bnt_msm_csr.sv``
+     - 139/139
+     - 72/72
+   * - ``bnt_msm_ctrl.sv``
+     - 80/83
+     - 54/58
+   * - ``bnt_msm_dma.sv``
+     - 121/121
+     - 58/58
+   * - ``bnt_msm_loader.sv``
+     - 175/175
+     - 71/71
+   * - ``bnt_msm_padd_linear.sv``
+     - 45/45
+     - 8/8
+   * - ``bnt_msm_padd_steps.sv``
+     - 6/6
+     - 2/2
+   * - ``bnt_msm_queue.sv``
+     - 59/61
+     - 42/47
+   * - ``bnt_msm_recoder.sv``
+     - 51/51
+     - 23/23
+   * - ``bnt_msm_reduce.sv``
+     - 31/31
+     - 21/21
+   * - ``bnt_msm_reduce_chains.sv``
+     - 343/343
+     - 74/74
+   * - ``bnt_msm_sched.sv``
+     - 62/63
+     - 38/39
+   * - ``bnt_msm_top.sv``
+     - 6/6
+     - 12/12
+   * - total
+     - 1131/1137 (99.5%)
+     - 487/497 (98.0%)
+
+Every cover point bin was hit except the known misses above. The report
+also shows the shared files. The FIFO, the RAM wrapper, the performance
+counter and the multiplier's points were all hit, except the chunk bound
+functions of ``bnt_mul_adder.sv`` (six lines and four branches), which
+run during elaboration and which the NTT engine's list excludes.
+``bnt_pkg.sv`` shows 14 of 239 lines, because most of its functions are
+elaboration constants that the NTT engine's list excludes.
+
+Uncovered code
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Code
+     - Reason
+   * - ``bnt_msm_ctrl.sv``
+     - the stop on a failure in ACC_DRAIN, REDUCE and COMBINE, and
+       RESULT held for a second cycle
+     - the abort bins of the same states are known misses, and the write
+       channel is idle whenever the result is offered
+   * - ``bnt_msm_queue.sv``
+     - the tail wrapping to 0 after a status write, the FETCH, START and
+       STATUS states held for a second cycle, and the default state
+     - ``ring_back_to_back`` wraps the ring but is not in the coverage
+       list, because it takes 224 s of processor time. The DMA takes a fetch, the controller takes a job and the
+       DMA takes a status write in the first cycle they are offered,
+       because nothing else is in flight then. The default arm is
+       unreachable.
+   * - ``bnt_msm_sched.sv``
+     - the negation of y = 0
+     - no point of a curve without points of order 2 has y = 0
 
 Performance and full-width runs
 -------------------------------
@@ -1030,59 +1335,59 @@ cycles between the status write response and the end of ``STATUS.BUSY``.
      - Wall time
    * - ``perf_n4096``
      - pass, DONE
-     - 194,043
-     - 194,047
+     - 194,136
+     - 194,140
      - 134,583
      - 106,331
-     - 124,826
-     - 6,877
-     - 69.4%
-     - 85.2%
-     - 53 s
+     - 124,917
+     - 6,889
+     - 69.3%
+     - 85.1%
+     - 166 s
    * - ``perf_n2048_small_windows``
      - pass, DONE
-     - 152,189
-     - 152,192
+     - 152,188
+     - 152,191
      - 8,673
      - 8,537
-     - 146,948
-     - 6,178
+     - 146,943
+     - 6,170
      - 5.7%
      - 5.8%
-     - 39 s
+     - 137 s
    * - ``perf_4096_r``
      - pass, DONE
-     - 194,778
-     - 194,781
+     - 194,819
+     - 194,822
      - 134,597
      - 106,345
-     - 125,559
-     - 6,911
+     - 125,603
+     - 6,886
      - 69.1%
      - 84.7%
-     - 56 s
+     - 165 s
    * - ``perf_2p16_r``
      - pass, DONE
-     - 2,014,208
-     - 2,014,211
+     - 2,014,147
+     - 2,014,150
      - 1,729,439
      - 1,701,187
-     - 1,944,991
-     - 111,096
+     - 1,944,928
+     - 111,099
      - 85.9%
      - 87.5%
-     - 354 s
+     - 550 s
 
 Where the cycles go
 ~~~~~~~~~~~~~~~~~~~
 
-At N = 4,096, 69,221 cycles of ``perf_n4096`` (36% of the job) lie
+At N = 4,096, 69,223 cycles of ``perf_n4096`` (36% of the job) lie
 outside accumulation (``PERF_CYCLES`` - ``PERF_ACC_CYCLES``), and the
 28,252 additions of reduction and combination (``PERF_ADDS`` -
 ``PERF_ACC_ADDS``) issue in them. This agrees with the reducer's own
 figures in the MSM engine architecture (six passes of 6,309 cycles, a last
 pass of 5,225 and a combination of 25,669, which add up to 68,748), and it
-does not depend on N. Of the 124,826 accumulation cycles, 18,495 (15%)
+does not depend on N. Of the 124,917 accumulation cycles, 18,586 (15%)
 issue nothing. At this N, reduction and combination lose the most cycles,
 then accumulation.
 
@@ -1095,11 +1400,11 @@ N = 2^16 the fixed cost of reduction and combination falls to a few
 percent of the job, and the idle accumulation cycles decide whether the
 target is met.
 
-``make test-msm-perf-2p16`` measures an adder utilization of 85.9% at
-N = 2^16, which meets the target of at least 85% by 0.9 points. The
-69,220 cycles outside accumulation are the same as at N = 4,096 and take
-3.4% of the job. The 243,804 accumulation cycles that issue nothing take
-12.1%, so at this N accumulation loses the most. At the loader's rate the
+``make test-msm-perf-2p16`` measures an adder utilization of 85.9%
+(85.86%) at N = 2^16, which meets the target of at least 85% by 0.9
+points. The 69,222 cycles outside accumulation are the same as at
+N = 4,096 and take 3.4% of the job. The 243,741 accumulation cycles that
+issue nothing take 12.1%, so at this N accumulation loses the most. At the loader's rate the
 last pass needs at least 246,000 cycles for its 2^16 points, against about
 130,000 accumulations, so about 115,000 or more of the idle cycles lie in
 that pass.
@@ -1165,62 +1470,62 @@ cases show no job cycles.
      - Wall time
    * - ``bls_n1``
      - pass, DONE
-     - 69,759
+     - 69,766
      - 28,278
      - 26
-     - 950
+     - 957
      - 0
      - 40.5%
      - 2.7%
-     - 132 s
+     - 293 s
    * - ``bls_n17``
      - pass, DONE
-     - 70,423
+     - 70,430
      - 28,638
      - 386
-     - 1,614
+     - 1,621
      - 8
      - 40.7%
-     - 23.9%
-     - 157 s
+     - 23.8%
+     - 327 s
    * - ``bls_negated_pairs``
      - pass, DONE
-     - 71,114
+     - 71,121
      - 28,668
      - 416
-     - 2,305
+     - 2,312
      - 210
      - 40.3%
      - 18.0%
-     - 168 s
+     - 259 s
    * - ``bls_n300``
      - pass, DONE
-     - 82,629
+     - 82,654
      - 36,035
      - 7,783
-     - 13,407
-     - 505
+     - 13,431
+     - 502
      - 43.6%
-     - 58.1%
-     - 170 s
+     - 58.0%
+     - 233 s
    * - ``bls_infinity``
      - pass, DONE twice
-     - 139,807
+     - 139,821
      - 56,920
      - 416
-     - 2,189
+     - 2,203
      - 9
      - 40.7%
-     - 19.0%
-     - 263 s
+     - 18.9%
+     - 571 s
 
-A job of one point takes 69,759 cycles at ``FIELD_W`` 384, close to the
-69,220 cycles outside accumulation of every job at ``FIELD_W`` 64, as the
-Performance section of the specification expects.
-``bls_read_error`` (73 checks, 162 s) and ``bls_non_canonical`` (158 s)
-passed as well and show no counters. All seven cases of the target passed,
-in two runs of the target with ``MSM_TOP_CASES`` naming three and four of
-them.
+A job of one point takes 69,766 cycles at ``FIELD_W`` 384, close to the
+69,222 cycles outside accumulation of every job at ``FIELD_W`` 64, as the
+Performance section of the specification expects. The wall times were
+taken on a heavily loaded machine.
+``bls_read_error`` (73 checks, 383 s) and ``bls_non_canonical`` (161 s)
+passed as well and show no counters. All seven cases of the target passed
+in one run of the target on two jobs (1,454 s of CPU time in the runs).
 
 ``make test-msm-top-384-ci`` runs ``bls_ci_n2`` alone, the one full-width
 case in CI. It passed its 61 checks on the RTL of this revision, in 415 s
