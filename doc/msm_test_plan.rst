@@ -950,6 +950,111 @@ proofs.
        an offending or failed item
      - bounded, depth 16 (the first two items of a pass)
 
+Deliberate test bugs
+--------------------
+
+The MSM units have their share of the deliberate test bugs of
+``mutants/table.csv``: one row for about every 100 lines of logic of each
+unit, drawn with ``shuf`` and a fault operator picked by
+``mutants/mutants.py``, and each run in a copy of the tree against the
+bench, case or proof that its row names. The draw, the run and the proofs
+are described in the Bandoneon-NTT test plan, section Deliberate test
+bugs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Kind
+     - Rows
+   * - ``msm_sched`` (scheduler, bucket RAM)
+     - control
+     - 104 to 108
+   * - ``msm_reduce`` (reducer)
+     - control
+     - 109 to 117, 159, 160
+   * - ``msm_stream`` (DMA, loader)
+     - control
+     - 118 to 126
+   * - ``msm_padd`` (point adder)
+     - datapath
+     - 127 to 130, 132, 133, 136
+   * - ``msm_recoder``
+     - datapath
+     - 134, 135
+   * - ``msm_control`` (CSR, queue, controller, top level, package)
+     - control
+     - 144 to 158, 161
+
+That is 50 rows, 41 of them in control logic. Row 131 did not build and
+left the table. The unit rows are killed by their unit benches, and the
+rows of ``msm_control`` by the cheapest top-level case at ``FIELD_W`` 64
+that fails on them (``noncanon_first_infinity_y``,
+``noncanon_first_y_max``, ``noncanon_outside_bits``, ``interrupt`` and
+``registers``), or by the recoder or bucket RAM bench where a constant
+function of the package changes. The rows below are not killed by any
+simulation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Outcome
+   * - 104
+     - the retry queue's slot RAM is one ``FIELD_W`` wider than the data
+       written to it and read from it
+     - killed by the width check of the scheduler's lint
+       (``lint-msm-accum-bnt_msm_sched``)
+   * - 107
+     - the free-slot search starts two places above the top slot
+     - proved equivalent (``sched_free_slot``)
+   * - 122
+     - the status write is reported done on a write response with no
+       write in flight
+     - proved equivalent with write responses only for the write in
+       flight, the rule that the DMA asserts (``msm_dma_write_response``)
+   * - 127
+     - the z sum of the adder steps takes its c input, tied to zero, with
+       a coefficient of 1
+     - proved equivalent (``padd_steps_canonical``)
+   * - 130
+     - the offset of the y sum grows from 2 to 3 times 3b multiples of q
+     - proved equivalent (``padd_steps_canonical``)
+   * - 149
+     - the loader's abort no longer covers the controller's stop state,
+       in which the failure flag is always set
+     - proved equivalent (``msm_ctrl_stop``)
+   * - 152
+     - the reducer sees bucket read data in the accumulation phase as well
+     - waived, because the reducer reads that valid only in an assertion,
+       which it can only weaken
+   * - 154
+     - accumulation ends in the first cycle of a pass, and the drain
+       waits for the loader instead
+     - waived, because the pass ends in the same cycle or one cycle later
+       and nothing that the interface specifies changes
+
+The proofs run at the narrow parameters of the table of proofs in the
+Bandoneon-NTT test plan, from all-zero registers. The proof of the adder
+steps holds every coordinate and product below the modulus, which the
+unit asserts for valid operands, and compares the operands and the sum
+only with their valids. It reads the changed sums at ``FIELD_W`` 12 and a
+modulus of 13, so it does not show the 384-bit sums equal. Without the
+valids, the proof of row 130 gave no answer within 600 s at a modulus of
+1,021 or within 1,200 s at 127, and at 13 it found the designs different
+in the start values of the pipeline registers, before any valid sum.
+Row 104 is caught only by the width check of the lint, and its copy
+computes the same results.
+
+A run of all 50 rows was not made. Rows 144 to 161 and rows 104, 107,
+122, 127 and 130 were run with ``mutants.py run`` on the merged RTL,
+together with the NTT rows of the same draw, and every one was killed,
+proved equivalent or waived as above (figures in the Bandoneon-NTT test
+plan, section Deliberate test bugs). The other unit rows were not run
+again here, and ``mutants.py follow`` found each of their lines on the
+merged RTL.
+
 Not tested
 ----------
 

@@ -659,9 +659,13 @@ planted in copies of the RTL, never in the product. Each row of
 ``mutants/table.csv`` gives the unit, file and line, the fault operator,
 the old and the new text of the line, and the one test that must kill the
 fault. That test is a unit bench of one build (``test-mul-16``,
-``test-agen-1-16-6``), one top-level case (``case:NAME``) or an
-equivalence proof (``proof:NAME``), so that a row runs a few seconds of
-simulation rather than a whole target.
+``test-agen-1-16-6``), a lint target of one build (``lint-narrow``), one
+top-level case (``case:NAME``) or an equivalence proof (``proof:NAME``), so
+that a row runs a few seconds of simulation rather than a whole target.
+The case of a row in an MSM unit is one of the MSM engine's top-level
+cases in ``dv/msm/tests/cases``, run at ``FIELD_W`` 64 as ``make
+test-msm-top`` runs it, because the two engines have cases of the same
+name.
 
 ``make mutants`` first runs every bench and case named in the table on the
 unchanged tree, and a test that fails there kills nothing. It then copies
@@ -672,7 +676,7 @@ once per case. A row is killed when its test fails. A copy that does not
 elaborate, a compile error in the simulator and a time-out of the run are
 not kills, while an expired testbench watchdog is. A survivor passes only
 when it is waived with its reason in ``mutants/waivers.csv``, and at most
-two waivers may stand.
+two waivers may stand for the rows of each engine.
 
 A row whose fault no test can reach is given a proof instead. The proof
 reads the unit of the copy and the same unit of the unchanged tree as
@@ -681,10 +685,15 @@ miter of the two in Yosys and runs ABC's ``dprove`` on it. Every register
 of both designs starts at zero, and a wrapper in ``mutants/proofs`` forces
 a reset in the first cycle where the proof depends on the reset state. The
 row counts as proved equivalent only when ``dprove`` reports the networks
-equivalent. A proof that finds them not equivalent, does not decide or
-runs out of time fails the row like a survivor. The proofs of
-``stream_issue_synth`` and ``dma_wr_tile_check`` were also run on rows 48
-and 61, which benches kill, and reported those copies as not equivalent.
+equivalent, or the miter unsatisfiable once simplified. A proof that finds
+them not equivalent, does not decide or runs out of time fails the row
+like a survivor. Each proof was also run on a row of its unit that a bench
+or case kills, and reported that copy as not equivalent: rows 48 and 61
+for ``stream_issue_synth`` and ``dma_wr_tile_check``, 105 for
+``sched_free_slot``, 132 for ``padd_steps_canonical``, 125 for
+``msm_dma_write_response`` and 154 for ``msm_ctrl_stop``. The proofs of
+rows 140 to 142 compare designs that synthesis reads as the same, and no
+copy was run against them that differs.
 
 .. list-table::
    :header-rows: 1
@@ -717,11 +726,52 @@ and 61, which benches kill, and reported those copies as not equivalent.
      - 95
      - ``bnt_dma_wr``
      - ``LOG_ONCHIP`` 4, ``FIELD_W`` 16
+   * - ``mul_adder_blocks``
+     - 140
+     - ``bnt_mul_adder``
+     - ``WIDTH`` 256
+   * - ``twiddle_ram_synth``
+     - 141
+     - ``bnt_twiddle_ram``
+     - ``LANES`` 4, ``LOG_ONCHIP`` 4, ``FIELD_W`` 16
+   * - ``twiddle_synth``
+     - 142
+     - ``bnt_twiddle``
+     - ``LANES`` 1, ``LOG_ONCHIP`` 4, ``FIELD_W`` 16
+   * - ``sched_free_slot``
+     - 107
+     - ``bnt_msm_sched``
+     - ``FIELD_W`` 8, ``MODULUS`` 251, ``WINDOW_BITS`` 4,
+       ``WINDOWS_PER_PASS`` 1
+   * - ``padd_steps_canonical``
+     - 127, 130
+     - ``bnt_msm_padd_steps`` in ``bnt_proof_padd_steps``, with every
+       coordinate and product below the modulus, and the operands and the
+       sum compared only with their valids
+     - ``FIELD_W`` 12, ``MODULUS`` 13, ``CURVE_B`` 2, ``MUL_LATENCY`` 1
+   * - ``msm_dma_write_response``
+     - 122
+     - ``bnt_msm_dma`` in ``bnt_proof_msm_dma``, with a write response
+       only while the write is in flight and its address and data have
+       left, as the DMA asserts (``a_b_expected``)
+     - ``FIELD_W`` 64
+   * - ``msm_ctrl_stop``
+     - 149
+     - ``bnt_msm_ctrl``
+     - ``FIELD_W`` 8, ``PASSES`` 2
 
-Rows 49 and 95 change only checks that synthesis does not see (the factor
-stream's ``issue_valid_r`` feeds only simulation checks, and row 95 weakens
-the ``tile_request`` assertion of the write DMA). Their proofs show that
-the synthesized logic is unchanged, not that the checks still hold.
+Rows 49, 95, 141 and 142 change only checks that synthesis does not see
+(the factor stream's ``issue_valid_r`` feeds only simulation checks, row 95
+weakens the ``tile_request`` assertion of the write DMA, row 141 adds lane
+pairs of a lane with itself and with lane -1 to the bank conflict
+assertion of the twiddle RAM, and row 142 clears the twiddle unit's
+record of pending table entries on a product tag that is not valid). Their
+proofs show that the synthesized logic is unchanged, not that the checks
+still hold. Row 140 changes the width test of the adder's first block, and
+the two tests differ only at widths that need a single stage, where the
+first block is the whole width, so every adder of the multiplier
+elaborates as before. The MSM proofs are described in the Bandoneon MSM
+engine test plan, section Deliberate test bugs.
 
 Faults placed by hand are kept apart from the draws in
 ``mutants/directed.csv``, which has the columns of the table and a reason
@@ -742,7 +792,8 @@ Rows are drawn at about one for every 100 lines of logic (non-blank,
 non-comment lines) of each unit. A file belongs to the first unit whose
 pattern in ``mutants/mutants.py`` matches it, so a new file in
 ``rtl/seq`` joins the sequencer. Later draws only add rows, and a row
-leaves the table only when it does not build or its line is gone.
+leaves the table only when it does not build or its line is gone. A row
+that leaves is kept with its reason in ``mutants/left.csv``.
 
 .. list-table::
    :header-rows: 1
@@ -760,8 +811,8 @@ leaves the table only when it does not build or its line is gone.
    * - ``mutants.py follow``
      - moves each row to the line that now holds its old text, in its own
        file and then in the other files of its unit, taking the nearest
-       match to the old line number, and removes the rows whose text is
-       gone, printing each
+       match to the old line number, and moves the rows whose text is
+       gone to ``mutants/left.csv``, printing each
    * - ``make mutants-seek``
      - for every row without a test, tries the unit benches of its unit
        from the cheapest, then the top-level cases from the shortest, and
@@ -854,7 +905,8 @@ in control logic.
    * - ``msm_control``
      - control
      - the other files of ``msm/``
-     - none
+     - ``test-msm-recoder-4-1-fff1``, ``test-msm-sched-c4k1``, which
+       reach the package's constant functions, then the MSM cases
 
 The MSM units were drawn once their own benches passed: rows 104 to 135
 for ``msm_sched``, ``msm_reduce``, ``msm_stream``, ``msm_padd`` and
@@ -867,14 +919,34 @@ stops every read of the bucket RAM, and the scheduler bench then waited
 without end for its read-back, so the read-back of each bucket now fails
 after 64 cycles and ``test-msm-sched-c4k1`` kills the row (7 s alone).
 The other five (104, 107, 122, 127 and 130) change nothing that a bench
-can see, and are listed with their reasons in ``mutants/unresolved.csv``.
-No proof was tried for them. Row 136 replaces row 131 in the point adder
-and is killed by ``test-msm-padd-64``. A last run of the 32 MSM rows with
-two jobs took 136 s (349 s of CPU) and ended with 27 killed and the five
-unresolved rows. The rows of
-``msm_control`` are not drawn, because those units have no bench of their
-own and ``test-msm-segments-check`` fails on the merged tree. Since the
-MSM rows are in the table, ``make mutants`` runs them with the others.
+can see. Row 104 is killed by the width check of the scheduler's own lint
+(``lint-msm-accum-bnt_msm_sched``), and the other four are proved
+equivalent at narrow parameters (see the table of proofs). Row 136
+replaces row 131 in the point adder and is killed by ``test-msm-padd-64``.
+
+The rows of ``msm_control`` were drawn once the MSM top-level cases could
+run as the test of a row: rows 144 to 158 (``mutants.py draw-due`` with
+seed 1), and rows 159 to 161 after the reducer's sequencer was split into
+more files. The same draw added rows 137 to 143 to NTT units whose logic
+had grown past their share: two in ``fourstep``, one each in
+``cmd_queue``, ``mul`` and ``pkg``, and two in ``twiddle``. Their tests
+were sought among the unit benches, the 22 NTT cases of the earlier
+seek with nine more that keep several jobs in flight, and the MSM cases. Row 139 lets the
+descriptor queue take a fetch as sent without the read DMA's ready, and no
+case had a fetch meet a stalled read address, so ``desc_fetch_ar_stalls``
+was added for it. Rows 140 to 142 and 149 are proved equivalent, and rows
+152 and 154 are waived. The MSM rows are described in the Bandoneon MSM
+engine test plan, section Deliberate test bugs. Since the MSM rows are in
+the table, ``make mutants`` runs them with the others.
+
+``mutants.py run`` with one job on rows 137 to 158 and on the five MSM
+rows that had been unresolved took 908 s (993 s of CPU, the runs of their
+tests on the unchanged tree included), on a machine shared with other
+long runs: 17 killed, 8 proved equivalent, and rows 152 and 154 survived
+on their waivers. Rows 159 to 161 took 52 s (48 s of CPU) and were all
+killed. The proofs among them took from a few seconds (``msm_ctrl_stop``,
+``mul_adder_blocks``) to about 190 s of CPU (``twiddle_synth``). The
+whole of ``make mutants`` was not run again.
 
 After a change that moves lines or adds files, the table is brought up to
 date by this sequence, which changes nothing when nothing is due:
@@ -1476,6 +1548,13 @@ The checks below are missing or partial. Each is given with its reason.
   answer.
 - Row 83 is waived by reading the RTL alone. No proof of the sequencer
   with the address generator was attempted.
+- Rows 152 and 154 of the MSM units are waived by reading the RTL alone.
+  No proof of the MSM top level, or of the MSM controller with the loader,
+  was attempted, and row 154 changes the timing of a pass by up to one
+  cycle, so its copy is not equivalent cycle for cycle.
+- The proof of the twiddle unit's synthesized view (``twiddle_synth``,
+  row 142) took 190 s of CPU time in a trial run, more than the other
+  proofs of new rows, because it reads the multiplier.
 - The equivalence proofs of the deliberate test bugs start both designs
   from all-zero registers rather than from any equal state, and run only
   at the parameters in their table. Rows 49 and 95 are proved on the
