@@ -112,7 +112,9 @@ Section names refer to the interface specification.
    * - Ordering between jobs: dependent sources, shared destinations,
        appends while busy
      - Ordering between jobs
-     - ``mixed_stream``, ``append_while_busy``, ``random_*``
+     - ``mixed_stream``, ``append_while_busy``, ``random_*``,
+       ``desc_fetch_ar_stalls`` (appends during four-step jobs, with the
+       descriptor fetch waiting on a stalled read address)
    * - Source and destination overlapping within one job
      - Ordering between jobs
      - ``overlap_in_job``
