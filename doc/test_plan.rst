@@ -969,8 +969,8 @@ A seek over every case first runs all of them on the unchanged tree, the
 longest first, which takes long (one such attempt had finished 8 of 126
 cases after 8 minutes at four jobs). A new draw is therefore first sought
 against the unit benches and a short list of cases, which
-``mutants.py seek`` takes as ``--cases`` beside the arguments of
-``make mutants-seek``. Rows 79 to 102 were sought against 22 cases that
+``mutants.py seek`` takes as ``--cases`` (and MSM cases as
+``--msm-cases``) beside the arguments of ``make mutants-seek``. Rows 79 to 102 were sought against 22 cases that
 each ran under 30 s on the unchanged tree: ``reg_map_w16_o4_l1``,
 ``registers``, ``interrupt``, ``bad_root_w16``, ``non_canonical_w16``,
 ``sweep_w16_o6_l1``,
