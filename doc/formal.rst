@@ -353,7 +353,9 @@ machine its wall time is expected to come close to the longest CPU time in
 it, that of ``seq.any_slot`` (165 and 178 seconds in two runs). The rows of
 ``mul.adder``, ``mul.adder_wide`` and ``mul.product`` were measured after
 their harnesses changed, one proof at a time, with a load average of about 17 on the
-machine.
+machine. The row of ``seq.owners`` is from a later run of ``make
+formal-long`` on the current RTL, beside a synthesis, with a load average
+of 20 to 40.
 
 .. list-table::
    :header-rows: 1
@@ -384,8 +386,8 @@ machine.
      - 165
    * - ``seq.owners`` (``make formal-long``)
      - bounded, depth 20
-     - 715
-     - 267
+     - 203
+     - 198
    * - ``mul.prefix``
      - k-induction, depth 2
      - 18

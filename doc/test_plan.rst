@@ -1095,9 +1095,9 @@ every case equal those of the runs on the RTL before release 1.0.
      - 20,046,432
      - 7 min 19 s
      - passed, 19 checks
-   * - ``test-long-2p20-w256``
-     - 2,923,586
-     - 8 min 7 s
+   * - ``test-long-2p20-w256``, current RTL
+     - 2,923,586, as on the release RTL
+     - 47 min 33 s (8 min 7 s on the release RTL, under a lower load)
      - passed, 20 checks
    * - ``test-long-2p21-coset``
      - 6,625,829 (inverse), 6,622,440 (forward)
@@ -1145,6 +1145,70 @@ generation of each script, with its six sampled outputs in Python and the
 independent inverse transform, took about 1.5 minutes before that. The
 inverse job took exactly as many cycles as in the earlier run of
 ``test-long-2p24-coset-l0-w64``.
+
+Release runs on the current RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After release 1.0 each Karatsuba leaf operand of the multiplier was
+changed to one sum of operand digits, for the 384-bit build, and the
+256-bit build was padded to its latency of 34 cycles. The release checks
+below were run again on that RTL, up to three at a time, on the 8-core
+machine shared with other runs (load average 20 to 49). The change column
+compares each result with the run on the release RTL before the change.
+Wall time is that of the make call, measured by ``/usr/bin/time``.
+``make synth`` ran on 2 threads (``JOBS=2``) and ``make synth-lane`` on
+one, each layout with ``PNR_CORES=2``, each equivalence proof with
+``EQUIV_THREADS=1`` and ``make test-release`` with ``JOBS=2``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Result
+     - Change
+     - Wall time
+   * - ``make synth``
+     - worst setup slack +184.0 ps, total negative slack 0, 1,579,062
+       cells, 387,068 um^2
+     - slack 48.4 ps more, 23,206 cells (1.5%) and 3,404 um^2 (0.9%) more
+     - 5 min 38 s
+   * - ``make synth-lane``
+     - worst setup slack +711.3 ps, 297,966 cells, 46,697 um^2
+     - slack 65.7 ps less, 4,565 cells (1.6%) and 673 um^2 (1.5%) more
+     - 7 min 51 s, on one thread
+   * - ``make pnr-bnt_mont_mul``
+     - setup +1,039.8 ps (WC), hold +3.0 ps (BC), 258,685 cells, 72,812
+       um^2 core at 53.2%, no router violation, every net routed
+     - setup slack 177.8 ps less, hold slack 0.5 ps less, 6,917 cells
+       (2.7%) and 1,709 um^2 of core (2.4%) more
+     - 25 min 50 s
+   * - ``make pnr-bnt_lane``
+     - setup +1,010.4 ps (WC), hold +0.2 ps (BC), 331,848 cells, 93,300
+       um^2 core at 53.4%, no router violation, every net routed
+     - setup slack 174.8 ps less, hold slack 2.2 ps less, 3,902 cells
+       (1.2%) and 1,331 um^2 of core (1.4%) more
+     - 40 min 35 s
+   * - ``make equiv-bnt_mont_mul``
+     - proved equal to its RTL in 1,063 s
+     - none in the outcome, 1,063 s on one thread against 133 s
+     - 21 min 49 s
+   * - ``make formal-long``
+     - ``seq.owners`` passed, bounded at depth 20
+     - none in the outcome, 203 s against 814 s
+     - 3 min 24 s
+   * - ``make test-release``
+     - 7 passed, 0 failed, 1,158 s of CPU in the runs
+     - none
+     - 23 min 5 s
+   * - ``make test-long-2p20-w256``
+     - 2,923,586 cycles, lane utilization 98.6%, butterflies only 89.7%,
+       passed, 20 checks
+     - none in the cycles or the utilization
+     - 47 min 59 s
+
+The lane's hold slack at the BC corner fell to +0.2 ps. It still meets
+the target, but a small change of the lane's layout can take it below
+zero.
 
 Simulator speed
 ~~~~~~~~~~~~~~~

@@ -289,7 +289,7 @@ cycles. The rows without a mark were measured after it.
 | one 2^12-point forward job alone, doorbell to status write, 4 lanes | 13,338 cycles | none (see known issues) | `make test`, case `perf_l4_o12` |
 | period of back-to-back 2^12-point forward jobs, 2 lanes | 12,328 cycles | none | `make test`, case `perf_l2_o12` |
 | 2^20-point forward four-step job alone, 4 lanes, `LOG_ONCHIP` 12, `FIELD_W` 32 | 2,923,471 cycles, lane utilization 98.6%, butterflies only 89.7% | at least 85% | `make test`, case `fs_perf_2p20` |
-| the same job at `FIELD_W` 256 (m) | 2,923,586 cycles, lane utilization 98.6%, butterflies only 89.7% | at least 85% | `make test-long-2p20-w256` |
+| the same job at `FIELD_W` 256 | 2,923,586 cycles, lane utilization 98.6%, butterflies only 89.7% | at least 85% | `make test-long-2p20-w256` |
 | 2^20-point inverse coset four-step job alone, `FIELD_W` 32 (m) | 3,187,544 cycles, lane utilization 98.7%, butterflies only 82.2% | none | `make test-long-2p20-coset-perf` |
 | three-pass jobs at `LOG_ONCHIP` 11 and 12, `FIELD_W` 32 (m) | 5 passed, 0 failed; 2^20 points: 3.8 to 5.0 million cycles a job, 2^22 points: 16.5 million (coset) and 20.0 million (natural layout) | none | `make test-long-3pass` |
 | 2^16-point inverse coset job in natural layout and its round trip, `FIELD_W` 64 (m) | 424,553 and 424,530 cycles, passed | none | `make test-long-2p16-coset-l0-w64` |
@@ -303,23 +303,23 @@ cycles. The rows without a mark were measured after it.
 | factor table of one column batch, `LOG_ONCHIP` 12, with or without coset | 4,269 cycles | under the 4,608 cycles of the batch's stages at 4 lanes | `make test-twiddle` |
 | multiplier latency | 34 cycles | at most 36 | `make test-mul` |
 | multiplier, 256 bits, slow corner, 3,125 ps | worst setup slack +671.6 ps, 232,640 cells, 36,450.3 um^2 | no negative slack | `make synth-mul` |
-| lane, 256 bits, slow corner, 3,125 ps (m) | worst setup slack +777.0 ps, 293,401 cells, 46,024 um^2 | no negative slack | `make synth-lane` |
-| full design, 4 lanes, 2^12 scratchpad, slow corner, 3,125 ps (m) | worst setup slack +135.6 ps, total negative slack 0, 1,555,856 cells, 383,664 um^2 | no negative slack | `make synth` |
-| multiplier, routed (m) | setup +1,217.6 ps, hold +3.5 ps, 251,768 cells, 71,103 um^2 core at 53.1%, no router violation, every net routed | no negative setup or hold slack, no router violation | `make pnr` |
-| lane, routed (m) | setup +1,185.2 ps, hold +2.4 ps, 327,946 cells, 91,969 um^2 core at 53.6%, no router violation, every net routed | as above | `make pnr` |
+| lane, 256 bits, slow corner, 3,125 ps | worst setup slack +711.3 ps, 297,966 cells, 46,697 um^2 | no negative slack | `make synth-lane` |
+| full design, 4 lanes, 2^12 scratchpad, slow corner, 3,125 ps | worst setup slack +184.0 ps, total negative slack 0, 1,579,062 cells, 387,068 um^2 | no negative slack | `make synth` |
+| multiplier, routed | setup +1,039.8 ps, hold +3.0 ps, 258,685 cells, 72,812 um^2 core at 53.2%, no router violation, every net routed | no negative setup or hold slack, no router violation | `make pnr-bnt_mont_mul` |
+| lane, routed | setup +1,010.4 ps, hold +0.2 ps, 331,848 cells, 93,300 um^2 core at 53.4%, no router violation, every net routed | as above | `make pnr-bnt_lane` |
 | twiddle unit, routed | setup +767.8 ps, hold +8.0 ps, 318,658 cells, 135,332 um^2 core, no router violation, every net routed | as above | `make pnr-bnt_twiddle` |
 | read DMA, routed | setup +870.5 ps, hold +14.7 ps, 17,644 cells, no router violation, every net routed | as above | `make pnr` |
 | write DMA, routed | setup +857.8 ps, hold +10.7 ps, 18,751 cells, no router violation, every net routed | as above | `make pnr` |
 | reduced top level, routed | setup +298.8 ps, hold +13.5 ps, 204,611 cells, 112,525 um^2 core, no router violation, every net routed | as above | `make pnr-bnt_top` |
-| equivalence of routed netlists with their RTL | 6 of 6 blocks proved: multiplier (133 s) (m), lane (158 s) (m), twiddle unit (485 s), read DMA (6 s), write DMA (6 s), reduced top level (328 s, unknown RTL values as don't care) | every block proved | `make equiv`, for the twiddle unit and the reduced top level `make equiv-bnt_twiddle` and `make equiv-bnt_top` |
+| equivalence of routed netlists with their RTL | 6 of 6 blocks proved: multiplier (1,063 s on one thread), lane (158 s) (m), twiddle unit (485 s), read DMA (6 s), write DMA (6 s), reduced top level (328 s, unknown RTL values as don't care) | every block proved | `make equiv`, for the twiddle unit and the reduced top level `make equiv-bnt_twiddle` and `make equiv-bnt_top` |
 | gate-level cases, routed reduced top level, from X | 4 passed, 0 failed | all pass | `make gls` |
 | gate-level cases, synthesized reduced top level, from X | 4 passed, 0 failed | all pass | `make gls-synth` |
 | line and branch coverage of the NTT engine's RTL | 98.8% lines (2,574 of 2,605), 98.6% branches (1,102 of 1,118); the MSM engine is not measured | at least 90% | `make coverage` |
-| top-level cases | 147 passed, 0 failed in `make test`; 7 passed, 0 failed in `make test-release` (m) | all pass | `make test`, `make test-release` |
+| top-level cases | 147 passed, 0 failed in `make test`; 7 passed, 0 failed in `make test-release` | all pass | `make test`, `make test-release` |
 | deliberate test bugs of the NTT engine (83 rows of `mutants/table.csv`, row 3 having left with its line, and 1 of `mutants/directed.csv`) | 78 killed (the directed row among them), 2 proved equivalent, 2 survived and waived, 2 unresolved and listed in `mutants/unresolved.csv` (rows 62 and 64, whose proofs are not decided) | every row killed or proved equivalent, at most two waived | `make mutants` |
 | deliberate test bugs of the MSM units (rows 104 to 136 of `mutants/table.csv`, without row 131, which does not build) | 27 killed by the unit benches, 5 unresolved and listed in `mutants/unresolved.csv` | every row killed or proved equivalent | `make mutants` |
 | proofs | 15 passed: 9 unbounded (the FIFO at depths 3, 4 and 16, six parts of the multiplier), 6 bounded at depths 8 to 36 | every proof passes | `make formal` |
-| sequencer proof in slot order (`seq.owners`) (m) | passed, bounded at depth 20, 814 s | passes | `make formal-long` |
+| sequencer proof in slot order (`seq.owners`) | passed, bounded at depth 20, 203 s | passes | `make formal-long` |
 | time of `.ci/run` in a clean clone with an empty `HOME`, 8 cores | 36 min 49 s, with a Verilator build and simulator runs beside it, passed | about half an hour | `.ci/run` |
 
 The MSM engine's figures below were measured on the RTL of this tree.
