@@ -1063,9 +1063,9 @@ every case equal those of the runs on the RTL before release 1.0.
      - Cycles
      - Wall time
      - Outcome
-   * - ``test-long-2p16-coset-l0-w64``
-     - 424,553 (inverse), 424,530 (forward)
-     - 1 min 44 s
+   * - ``test-long-2p16-coset-l0-w64``, current RTL
+     - 424,553 (inverse), 424,530 (forward), as on the release RTL
+     - 1 min 49 s (1 min 44 s on the release RTL)
      - passed, 25 checks
    * - ``make test``, ``fs_coset_o10_w32_l4_3p``
      - 2,038,986 (both jobs)
@@ -1103,9 +1103,9 @@ every case equal those of the runs on the RTL before release 1.0.
      - 6,625,829 (inverse), 6,622,440 (forward)
      - 5 min 2 s
      - passed, 25 checks
-   * - ``test-long-2p20-coset-perf``
-     - 3,187,544
-     - 1 min 47 s
+   * - ``test-long-2p20-coset-perf``, current RTL
+     - 3,187,544, as on the release RTL
+     - 4 min 26 s (1 min 47 s on the release RTL, under a lower load)
      - passed, 19 checks
    * - ``test-long-2p24-w64``
      - 63,838,018 (forward), after 430 (N=2 job)
@@ -1205,6 +1205,15 @@ one, each layout with ``PNR_CORES=2``, each equivalence proof with
        passed, 20 checks
      - none in the cycles or the utilization
      - 47 min 59 s
+   * - ``make test-long-2p20-coset-perf``
+     - 3,187,544 cycles, lane utilization 98.7%, butterflies only 82.2%,
+       passed, 19 checks
+     - none in the cycles or the utilization
+     - 4 min 56 s
+   * - ``make test-long-2p16-coset-l0-w64``
+     - 424,553 and 424,530 cycles, passed, 25 checks
+     - none
+     - 1 min 51 s
 
 The lane's hold slack at the BC corner fell to +0.2 ps. It still meets
 the target, but a small change of the lane's layout can take it below
