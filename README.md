@@ -281,7 +281,12 @@ modules and the twiddle index mask of one-lane builds. Rows marked (m)
 were measured on the release RTL before the multiplier was extended to
 384 bits. That change forms each Karatsuba leaf operand as one sum of
 operand digits and pads the 256-bit build to its unchanged latency of 34
-cycles. The rows without a mark were measured after it.
+cycles. The rows without a mark were measured after it. The rows still
+marked (m) were not run again. The 2^24-point runs take hours, and the
+three-pass and 2^21-point runs were left for lack of time. Where a row was run again after the change, its cycle counts and
+outcomes stayed the same, while the synthesis and layout figures moved by
+up to 2.7% in cells and 178 ps in setup slack. The test plan lists each
+change with its run's wall time.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
