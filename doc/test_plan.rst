@@ -484,10 +484,11 @@ Results
 ~~~~~~~
 
 The figures below were measured by ``make coverage`` with the case list
-in ``dv/coverage/coverage.mk`` (39 cases over 13 builds, all passing), as
-part of a ``make check`` run in a clean clone on the release RTL. Files
-with no points are omitted, and a dash marks a file with lines but no
-branches.
+in ``dv/coverage/coverage.mk`` (39 cases over 13 builds, all passing) on
+the RTL with the multiplier's current Karatsuba leaves, with
+``COVERAGE_JOBS=2`` and ``COVERAGE_BUILD_JOBS=1``, in 42 min 46 s on the
+shared machine. Files with no points are omitted, and a dash marks a file
+with lines but no branches.
 
 .. list-table::
    :header-rows: 1
@@ -499,8 +500,8 @@ branches.
      - 240/240
      - 83/83
    * - ``bnt_pkg.sv``
-     - 35/35
-     - 4/4
+     - 35/50
+     - 4/6
    * - ``cmdq/bnt_cmd_queue.sv``
      - 198/200
      - 98/100
@@ -586,8 +587,8 @@ branches.
      - 217/220
      - 95/97
    * - total
-     - 2574/2590 (99.4%)
-     - 1102/1116 (98.7%)
+     - 2574/2605 (98.8%)
+     - 1102/1118 (98.6%)
 
 Every cover point bin was hit except the known miss ``stall rready``.
 Toggle coverage was measured once, on one build (``LANES=1``,
@@ -608,6 +609,11 @@ coverage report gives the line numbers of each run.
    * - File
      - Code
      - Reason
+   * - ``bnt_pkg.sv``
+     - the functions ``mul_mask``, ``csd_count`` and ``mul_leaf_selects``
+     - they are evaluated during elaboration only, like the multiplier's
+       other constant functions, but came with the Karatsuba leaf change
+       and are not yet in ``dv/coverage/exclusions.txt``
    * - ``bnt_cmd_queue.sv``
      - default arm of the descriptor hold state
      - every state has its own arm
@@ -1192,6 +1198,10 @@ one, each layout with ``PNR_CORES=2``, each equivalence proof with
      - proved equal to its RTL in 1,063 s
      - none in the outcome, 1,063 s on one thread against 133 s
      - 21 min 49 s
+   * - ``make equiv-bnt_lane``
+     - proved equal to its RTL in 394 s
+     - none in the outcome, 394 s on one thread against 158 s
+     - 10 min 39 s
    * - ``make formal-long``
      - ``seq.owners`` passed, bounded at depth 20
      - none in the outcome, 203 s against 814 s

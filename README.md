@@ -316,7 +316,7 @@ change with its run's wall time.
 | read DMA, routed | setup +870.5 ps, hold +14.7 ps, 17,644 cells, no router violation, every net routed | as above | `make pnr` |
 | write DMA, routed | setup +857.8 ps, hold +10.7 ps, 18,751 cells, no router violation, every net routed | as above | `make pnr` |
 | reduced top level, routed | setup +298.8 ps, hold +13.5 ps, 204,611 cells, 112,525 um^2 core, no router violation, every net routed | as above | `make pnr-bnt_top` |
-| equivalence of routed netlists with their RTL | 6 of 6 blocks proved: multiplier (1,063 s on one thread), lane (158 s) (m), twiddle unit (485 s), read DMA (6 s), write DMA (6 s), reduced top level (328 s, unknown RTL values as don't care) | every block proved | `make equiv`, for the twiddle unit and the reduced top level `make equiv-bnt_twiddle` and `make equiv-bnt_top` |
+| equivalence of routed netlists with their RTL | 6 of 6 blocks proved: multiplier (1,063 s on one thread), lane (394 s on one thread), twiddle unit (485 s), read DMA (6 s), write DMA (6 s), reduced top level (328 s, unknown RTL values as don't care) | every block proved | `make equiv`, for the multiplier, the lane, the twiddle unit and the reduced top level `make equiv-bnt_mont_mul`, `make equiv-bnt_lane`, `make equiv-bnt_twiddle` and `make equiv-bnt_top` |
 | gate-level cases, routed reduced top level, from X | 4 passed, 0 failed | all pass | `make gls` |
 | gate-level cases, synthesized reduced top level, from X | 4 passed, 0 failed | all pass | `make gls-synth` |
 | line and branch coverage of the NTT engine's RTL | 98.8% lines (2,574 of 2,605), 98.6% branches (1,102 of 1,118); the MSM engine is not measured | at least 90% | `make coverage` |
