@@ -1105,9 +1105,9 @@ every case equal those of the runs on the RTL before release 1.0.
      - 2,923,586, as on the release RTL
      - 47 min 33 s (8 min 7 s on the release RTL, under a lower load)
      - passed, 20 checks
-   * - ``test-long-2p21-coset``
-     - 6,625,829 (inverse), 6,622,440 (forward)
-     - 5 min 2 s
+   * - ``test-long-2p21-coset``, current RTL
+     - 6,625,829 (inverse), 6,622,440 (forward), as on the release RTL
+     - 8 min 44 s (5 min 2 s on the release RTL)
      - passed, 25 checks
    * - ``test-long-2p20-coset-perf``, current RTL
      - 3,187,544, as on the release RTL
@@ -1224,6 +1224,10 @@ one, each layout with ``PNR_CORES=2``, each equivalence proof with
      - 424,553 and 424,530 cycles, passed, 25 checks
      - none
      - 1 min 51 s
+   * - ``make test-long-2p21-coset``
+     - 6,625,829 and 6,622,440 cycles, both jobs DONE, passed, 25 checks
+     - none
+     - 9 min 10 s
 
 The lane's hold slack at the BC corner fell to +0.2 ps. It still meets
 the target, but a small change of the lane's layout can take it below

@@ -283,10 +283,10 @@ were measured on the release RTL before the multiplier was extended to
 operand digits and pads the 256-bit build to its unchanged latency of 34
 cycles. The rows without a mark were measured after it. The rows still
 marked (m) were not run again. The 2^24-point runs take hours, and the
-three-pass and 2^21-point runs were left for lack of time. Where a row was run again after the change, its cycle counts and
-outcomes stayed the same, while the synthesis and layout figures moved by
-up to 2.7% in cells and 178 ps in setup slack. The test plan lists each
-change with its run's wall time.
+three-pass runs were left for lack of time. Where a row was run again
+after the change, its cycle counts and outcomes stayed the same, while
+the synthesis and layout figures moved by up to 2.7% in cells and 178 ps
+in setup slack. The test plan lists each change with its run's wall time.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
@@ -298,7 +298,7 @@ change with its run's wall time.
 | 2^20-point inverse coset four-step job alone, `FIELD_W` 32 | 3,187,544 cycles, lane utilization 98.7%, butterflies only 82.2% | none | `make test-long-2p20-coset-perf` |
 | three-pass jobs at `LOG_ONCHIP` 11 and 12, `FIELD_W` 32 (m) | 5 passed, 0 failed; 2^20 points: 3.8 to 5.0 million cycles a job, 2^22 points: 16.5 million (coset) and 20.0 million (natural layout) | none | `make test-long-3pass` |
 | 2^16-point inverse coset job in natural layout and its round trip, `FIELD_W` 64 | 424,553 and 424,530 cycles, passed | none | `make test-long-2p16-coset-l0-w64` |
-| 2^21-point inverse coset job, then a forward coset round trip in place, `FIELD_W` 32 (m) | 6,625,829 and 6,622,440 cycles, DONE, sampled outputs equal to direct evaluation, the round trip returns the input | none | `make test-long-2p21-coset` |
+| 2^21-point inverse coset job, then a forward coset round trip in place, `FIELD_W` 32 | 6,625,829 and 6,622,440 cycles, DONE, sampled outputs equal to direct evaluation, the round trip returns the input | none | `make test-long-2p21-coset` |
 | 2^24-point forward four-step job after an N=2 job, `FIELD_W` 64 (m) | 63,838,018 cycles, DONE, six sampled outputs equal to direct evaluation | none | `make test-long-2p24-w64` |
 | 2^24-point inverse coset job in natural layout, `FIELD_W` 64 (m) | 86,378,426 cycles, DONE, all 2^24 outputs equal to the independent inverse transform, six sampled outputs equal to direct evaluation | none | `make test-long-2p24-coset-l0-w64-inverse` |
 | 2^24-point forward coset job in natural layout in place, on the independent inverse transform of the seeded source, `FIELD_W` 64 (m) | 86,371,210 cycles, DONE, the round trip returns all 2^24 elements of the seeded source | none | `make test-long-2p24-coset-l0-w64-forward` |
