@@ -543,7 +543,9 @@ machine. The MSM rows were measured two proofs at a time with a load
 average of about 45, and their CPU time is the user time that
 ``/usr/bin/time`` reports, 440 seconds in all, of which ``loader.bad``
 and ``loader.reach`` take 118 and 141. The loader rows are from the loader
-that registers its release readiness a cycle ahead.
+that registers its release readiness a cycle ahead. The row of ``seq.owners`` is from a later run of ``make
+formal-long`` on the current RTL, beside a synthesis, with a load average
+of 20 to 40.
 
 .. list-table::
    :header-rows: 1
@@ -574,8 +576,8 @@ that registers its release readiness a cycle ahead.
      - 165
    * - ``seq.owners`` (``make formal-long``)
      - bounded, depth 20
-     - 715
-     - 267
+     - 203
+     - 198
    * - ``mul.prefix``
      - k-induction, depth 2
      - 18

@@ -487,10 +487,11 @@ Results
 ~~~~~~~
 
 The figures below were measured by ``make coverage`` with the case list
-in ``dv/coverage/coverage.mk`` (39 cases over 13 builds, all passing), as
-part of a ``make check`` run in a clean clone on the release RTL. Files
-with no points are omitted, and a dash marks a file with lines but no
-branches.
+in ``dv/coverage/coverage.mk`` (39 cases over 13 builds, all passing) on
+the RTL with the multiplier's current Karatsuba leaves, with
+``COVERAGE_JOBS=2`` and ``COVERAGE_BUILD_JOBS=1``, in 42 min 46 s on the
+shared machine. Files with no points are omitted, and a dash marks a file
+with lines but no branches.
 
 .. list-table::
    :header-rows: 1
@@ -502,8 +503,8 @@ branches.
      - 240/240
      - 83/83
    * - ``bnt_pkg.sv``
-     - 35/35
-     - 4/4
+     - 35/50
+     - 4/6
    * - ``cmdq/bnt_cmd_queue.sv``
      - 198/200
      - 98/100
@@ -589,8 +590,8 @@ branches.
      - 217/220
      - 95/97
    * - total
-     - 2574/2590 (99.4%)
-     - 1102/1116 (98.7%)
+     - 2574/2605 (98.8%)
+     - 1102/1118 (98.6%)
 
 Every cover point bin was hit except the known miss ``stall rready``.
 Toggle coverage was measured once, on one build (``LANES=1``,
@@ -611,6 +612,11 @@ coverage report gives the line numbers of each run.
    * - File
      - Code
      - Reason
+   * - ``bnt_pkg.sv``
+     - the functions ``mul_mask``, ``csd_count`` and ``mul_leaf_selects``
+     - they are evaluated during elaboration only, like the multiplier's
+       other constant functions, but came with the Karatsuba leaf change
+       and are not yet in ``dv/coverage/exclusions.txt``
    * - ``bnt_cmd_queue.sv``
      - default arm of the descriptor hold state
      - every state has its own arm
@@ -1179,9 +1185,9 @@ every case equal those of the runs on the RTL before release 1.0.
      - Cycles
      - Wall time
      - Outcome
-   * - ``test-long-2p16-coset-l0-w64``
-     - 424,553 (inverse), 424,530 (forward)
-     - 1 min 44 s
+   * - ``test-long-2p16-coset-l0-w64``, current RTL
+     - 424,553 (inverse), 424,530 (forward), as on the release RTL
+     - 1 min 49 s (1 min 44 s on the release RTL)
      - passed, 25 checks
    * - ``make test``, ``fs_coset_o10_w32_l4_3p``
      - 2,038,986 (both jobs)
@@ -1211,17 +1217,17 @@ every case equal those of the runs on the RTL before release 1.0.
      - 20,046,432
      - 7 min 19 s
      - passed, 19 checks
-   * - ``test-long-2p20-w256``
-     - 2,923,586
-     - 8 min 7 s
+   * - ``test-long-2p20-w256``, current RTL
+     - 2,923,586, as on the release RTL
+     - 47 min 33 s (8 min 7 s on the release RTL, under a lower load)
      - passed, 20 checks
-   * - ``test-long-2p21-coset``
-     - 6,625,829 (inverse), 6,622,440 (forward)
-     - 5 min 2 s
+   * - ``test-long-2p21-coset``, current RTL
+     - 6,625,829 (inverse), 6,622,440 (forward), as on the release RTL
+     - 8 min 44 s (5 min 2 s on the release RTL)
      - passed, 25 checks
-   * - ``test-long-2p20-coset-perf``
-     - 3,187,544
-     - 1 min 47 s
+   * - ``test-long-2p20-coset-perf``, current RTL
+     - 3,187,544, as on the release RTL
+     - 4 min 26 s (1 min 47 s on the release RTL, under a lower load)
      - passed, 19 checks
    * - ``test-long-2p24-w64``
      - 63,838,018 (forward), after 430 (N=2 job)
@@ -1261,6 +1267,87 @@ generation of each script, with its six sampled outputs in Python and the
 independent inverse transform, took about 1.5 minutes before that. The
 inverse job took exactly as many cycles as in the earlier run of
 ``test-long-2p24-coset-l0-w64``.
+
+Release runs on the current RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After release 1.0 each Karatsuba leaf operand of the multiplier was
+changed to one sum of operand digits, for the 384-bit build, and the
+256-bit build was padded to its latency of 34 cycles. The release checks
+below were run again on that RTL, up to three at a time, on the 8-core
+machine shared with other runs (load average 20 to 49). The change column
+compares each result with the run on the release RTL before the change.
+Wall time is that of the make call, measured by ``/usr/bin/time``.
+``make synth`` ran on 2 threads (``JOBS=2``) and ``make synth-lane`` on
+one, each layout with ``PNR_CORES=2``, each equivalence proof with
+``EQUIV_THREADS=1`` and ``make test-release`` with ``JOBS=2``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Result
+     - Change
+     - Wall time
+   * - ``make synth``
+     - worst setup slack +184.0 ps, total negative slack 0, 1,579,062
+       cells, 387,068 um^2
+     - slack 48.4 ps more, 23,206 cells (1.5%) and 3,404 um^2 (0.9%) more
+     - 5 min 38 s
+   * - ``make synth-lane``
+     - worst setup slack +711.3 ps, 297,966 cells, 46,697 um^2
+     - slack 65.7 ps less, 4,565 cells (1.6%) and 673 um^2 (1.5%) more
+     - 7 min 51 s, on one thread
+   * - ``make pnr-bnt_mont_mul``
+     - setup +1,039.8 ps (WC), hold +3.0 ps (BC), 258,685 cells, 72,812
+       um^2 core at 53.2%, no router violation, every net routed
+     - setup slack 177.8 ps less, hold slack 0.5 ps less, 6,917 cells
+       (2.7%) and 1,709 um^2 of core (2.4%) more
+     - 25 min 50 s
+   * - ``make pnr-bnt_lane``
+     - setup +1,010.4 ps (WC), hold +0.2 ps (BC), 331,848 cells, 93,300
+       um^2 core at 53.4%, no router violation, every net routed
+     - setup slack 174.8 ps less, hold slack 2.2 ps less, 3,902 cells
+       (1.2%) and 1,331 um^2 of core (1.4%) more
+     - 40 min 35 s
+   * - ``make equiv-bnt_mont_mul``
+     - proved equal to its RTL in 1,063 s
+     - none in the outcome, 1,063 s on one thread against 133 s
+     - 21 min 49 s
+   * - ``make equiv-bnt_lane``
+     - proved equal to its RTL in 394 s
+     - none in the outcome, 394 s on one thread against 158 s
+     - 10 min 39 s
+   * - ``make formal-long``
+     - ``seq.owners`` passed, bounded at depth 20
+     - none in the outcome, 203 s against 814 s
+     - 3 min 24 s
+   * - ``make test-release``
+     - 7 passed, 0 failed, 1,158 s of CPU in the runs
+     - none
+     - 23 min 5 s
+   * - ``make test-long-2p20-w256``
+     - 2,923,586 cycles, lane utilization 98.6%, butterflies only 89.7%,
+       passed, 20 checks
+     - none in the cycles or the utilization
+     - 47 min 59 s
+   * - ``make test-long-2p20-coset-perf``
+     - 3,187,544 cycles, lane utilization 98.7%, butterflies only 82.2%,
+       passed, 19 checks
+     - none in the cycles or the utilization
+     - 4 min 56 s
+   * - ``make test-long-2p16-coset-l0-w64``
+     - 424,553 and 424,530 cycles, passed, 25 checks
+     - none
+     - 1 min 51 s
+   * - ``make test-long-2p21-coset``
+     - 6,625,829 and 6,622,440 cycles, both jobs DONE, passed, 25 checks
+     - none
+     - 9 min 10 s
+
+The lane's hold slack at the BC corner fell to +0.2 ps. It still meets
+the target, but a small change of the lane's layout can take it below
+zero.
 
 Simulator speed
 ~~~~~~~~~~~~~~~
