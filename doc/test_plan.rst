@@ -490,8 +490,10 @@ The figures below were measured by ``make coverage`` with the case list
 in ``dv/coverage/coverage.mk`` (39 cases over 13 builds, all passing) on
 the RTL with the multiplier's current Karatsuba leaves, with
 ``COVERAGE_JOBS=2`` and ``COVERAGE_BUILD_JOBS=1``, in 42 min 46 s on the
-shared machine. Files with no points are omitted, and a dash marks a file
-with lines but no branches.
+shared machine. The package functions ``mul_mask``, ``csd_count`` and
+``mul_leaf_selects`` joined the exclusions after that run, and the table
+gives the report of the same data with them excluded. Files with no points
+are omitted, and a dash marks a file with lines but no branches.
 
 .. list-table::
    :header-rows: 1
@@ -503,8 +505,8 @@ with lines but no branches.
      - 240/240
      - 83/83
    * - ``bnt_pkg.sv``
-     - 35/50
-     - 4/6
+     - 35/35
+     - 4/4
    * - ``cmdq/bnt_cmd_queue.sv``
      - 198/200
      - 98/100
@@ -590,8 +592,8 @@ with lines but no branches.
      - 217/220
      - 95/97
    * - total
-     - 2574/2605 (98.8%)
-     - 1102/1118 (98.6%)
+     - 2574/2590 (99.4%)
+     - 1102/1116 (98.7%)
 
 Every cover point bin was hit except the known miss ``stall rready``.
 Toggle coverage was measured once, on one build (``LANES=1``,
@@ -612,11 +614,6 @@ coverage report gives the line numbers of each run.
    * - File
      - Code
      - Reason
-   * - ``bnt_pkg.sv``
-     - the functions ``mul_mask``, ``csd_count`` and ``mul_leaf_selects``
-     - they are evaluated during elaboration only, like the multiplier's
-       other constant functions, but came with the Karatsuba leaf change
-       and are not yet in ``dv/coverage/exclusions.txt``
    * - ``bnt_cmd_queue.sv``
      - default arm of the descriptor hold state
      - every state has its own arm

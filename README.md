@@ -319,7 +319,7 @@ in setup slack. The test plan lists each change with its run's wall time.
 | equivalence of routed netlists with their RTL | 6 of 6 blocks proved: multiplier (1,063 s on one thread), lane (394 s on one thread), twiddle unit (485 s), read DMA (6 s), write DMA (6 s), reduced top level (328 s, unknown RTL values as don't care) | every block proved | `make equiv`, for the multiplier, the lane, the twiddle unit and the reduced top level `make equiv-bnt_mont_mul`, `make equiv-bnt_lane`, `make equiv-bnt_twiddle` and `make equiv-bnt_top` |
 | gate-level cases, routed reduced top level, from X | 4 passed, 0 failed | all pass | `make gls` |
 | gate-level cases, synthesized reduced top level, from X | 4 passed, 0 failed | all pass | `make gls-synth` |
-| line and branch coverage of the NTT engine's RTL | 98.8% lines (2,574 of 2,605), 98.6% branches (1,102 of 1,118); the MSM engine is not measured | at least 90% | `make coverage` |
+| line and branch coverage of the NTT engine's RTL | 99.4% lines (2,574 of 2,590), 98.7% branches (1,102 of 1,116); the MSM engine is not measured | at least 90% | `make coverage` |
 | top-level cases | 147 passed, 0 failed in `make test`; 7 passed, 0 failed in `make test-release` | all pass | `make test`, `make test-release` |
 | deliberate test bugs of the NTT engine (83 rows of `mutants/table.csv`, row 3 having left with its line, and 1 of `mutants/directed.csv`) | 78 killed (the directed row among them), 2 proved equivalent, 2 survived and waived, 2 unresolved and listed in `mutants/unresolved.csv` (rows 62 and 64, whose proofs are not decided) | every row killed or proved equivalent, at most two waived | `make mutants` |
 | deliberate test bugs of the MSM units (rows 104 to 136 of `mutants/table.csv`, without row 131, which does not build) | 27 killed by the unit benches, 5 unresolved and listed in `mutants/unresolved.csv` | every row killed or proved equivalent | `make mutants` |
