@@ -72,10 +72,10 @@ proc macro_columns::pin_centre {master} {
   }
 }
 
-# Places every macro of the block. Each column is a list of a position (left, inner_left,
-# inner_right or right) and the regular expressions of the instance names that it holds. Left
-# and inner_right columns face right, the others face left. A macro that no column names stops
-# the script.
+# Places every macro of the block. Each column is a position (left, inner_left, inner_right or
+# right) and a list of regular expressions, each in braces, for the instance names that it
+# holds. Left and inner_right columns face right, the others face left. A macro that no column
+# names stops the script.
 proc macro_columns::place {columns} {
   variable edge_gap
   variable back_gap
