@@ -22,3 +22,8 @@ export PLACE_DENSITY = 0.6
 # Hold is repaired to 20 ps rather than to zero, because routing and extraction take a few
 # picoseconds from ends that the repair after global routing leaves just meeting hold.
 export HOLD_SLACK_MARGIN = 20
+
+# The write data go straight into the RAMs' write pins, which hold for 50 ps, and their hold
+# repair needs more buffers than the flow allows, so the hook repairs hold again after clock
+# tree synthesis.
+export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))../hold_repair.tcl
