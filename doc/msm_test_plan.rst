@@ -931,3 +931,241 @@ Performance section of the specification expects.
 passed as well and show no counters. All seven cases of the target passed,
 in two runs of the target with ``MSM_TOP_CASES`` naming three and four of
 them.
+
+Layout and netlists
+-------------------
+
+``make pnr`` lays out the MSM engine's blocks beside the NTT engine's, each
+from its own ``syn/pnr/BLOCK/config.mk`` and its constraints in
+``syn/BLOCK.sdc``. The full engine holds twelve 384-bit multipliers in its
+point adder, some six million cells, so the top level is laid out at a
+reduced size and the wide units one by one at the full build's
+parameters. ``make pnr-BLOCK`` runs one block, and
+``make pnr-report-msm`` prints the figures of the blocks already laid out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Parameters
+     - Macros
+   * - ``bnt_msm_top``, reduced
+     - ``FIELD_W`` 64 on the test curve, ``SCALAR_MODULUS`` ``0xfff1``,
+       ``WINDOW_BITS`` 5, ``WINDOWS_PER_PASS`` 2, ``REDUCE_SEGMENTS`` 16
+     - 36 register files placed in four columns by
+       ``syn/pnr/bnt_msm_top/macro_place.tcl``: the bucket RAM, chain RAMs
+       A and B, the retry slots and the loader's three RAMs
+   * - ``bnt_mont_mul_384``
+     - ``bnt_mont_mul`` at ``FIELD_W`` 384, ``MODULUS`` the BLS12-381 base
+       field, ``LATENCY`` 40
+     - none
+   * - ``bnt_msm_csr``, ``bnt_msm_queue``, ``bnt_msm_ctrl``,
+       ``bnt_msm_dma``
+     - the full build (``FIELD_W`` 384, 26 windows, 7 passes)
+     - none
+   * - ``bnt_msm_loader``
+     - ``FIELD_W`` 384
+     - 20, placed in four columns by its ``macro_place.tcl``
+   * - ``bnt_msm_sched``
+     - ``FIELD_W`` 384, ``WINDOW_BITS`` 10, ``WINDOWS_PER_PASS`` 4
+     - 34 (retry slots), placed by the flow
+   * - ``bnt_msm_buckets``
+     - ``FIELD_W`` 384, ``WINDOW_BITS`` 6, ``WINDOWS_PER_PASS`` 2
+     - 18, placed by the flow
+   * - ``bnt_msm_reduce``
+     - the full build
+     - 106 (chain RAMs A, B and C and the window RAM), placed by the flow
+
+At the reduced size RAM C (four entries) and the window RAM (four
+windows) hold less than 4,096 bits and stay in flops, while the bucket RAM
+and chain RAMs A and B map to macros through the RAM wrapper. The full
+bucket RAM of 2,048 points would take 288 macros, so the bucket RAM alone
+is laid out with 64 points. No RTL wrapper joins the scheduler and the
+bucket RAM, or the register block, queue and controller, so each is laid
+out alone.
+
+Every block is constrained like the NTT engine's blocks: a clock of
+3,125 ps, input and output delays of at most 940 ps and at least 60 ps
+(inputs) and 20 ps (outputs) on every port, a clock uncertainty of 60 ps
+for setup and 20 ps for hold, and the reset port untimed until the reset
+net is buffered. Setup is judged at the WC corner and hold at the BC
+corner. Several units have ports by the thousand, so their cores are sized
+for their pins, and their inputs go straight into registers or RAM write
+pins. The flow's hold repair stops at a buffer count of a fifth of the
+instances, which those units exceed, so ``syn/pnr/hold_repair.tcl``
+repairs hold once more after clock tree synthesis with a larger budget.
+
+Layout results
+~~~~~~~~~~~~~~
+
+Each row is from one run of ``make pnr-BLOCK`` on the RTL of this
+revision, with ``PNR_CORES`` 2 or 3 on a machine shared with other runs
+(load average above 30), so the wall times are long. Slacks are after
+routing and extraction, setup at the WC corner and hold at the BC corner.
+Cells include the buffers of timing repair, the hold buffers among them.
+Each equivalence proof is one run of ``make equiv-BLOCK`` on the routed
+netlist.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Setup WC (ps)
+     - Hold BC (ps)
+     - Cells
+     - Core (um^2), utilization
+     - Router violations, unrouted nets
+     - Layout wall time
+     - Equivalence
+   * - ``bnt_msm_top``, reduced
+     - +261.0
+     - +11.6
+     - 554,703 (36 macros)
+     - 252,558, 33.6%
+     - 0, 0
+     - 53.1 min
+     - TOP_EQUIV
+   * - ``bnt_msm_csr``
+     - +476.7
+     - +15.9
+     - 6,005
+     - 1,243, 57.4%
+     - 0, 0
+     - 4.8 min
+     - proved, 20 s
+   * - ``bnt_msm_queue``
+     - +496.5
+     - +18.4
+     - 3,793
+     - 2,197, 17.1%
+     - 0, 0
+     - 2.8 min
+     - proved, 9 s
+   * - ``bnt_msm_ctrl``
+     - +694.5
+     - +21.6
+     - 13,807
+     - 6,804, 21.9%
+     - 0, 0
+     - 4.7 min
+     - proved, 17 s, unknown RTL values as don't care
+   * - ``bnt_msm_dma``
+     - +210.5
+     - +17.2
+     - 37,395
+     - 15,790, 26.5%
+     - 0, 0
+     - 9.2 min
+     - proved, 58 s, unknown RTL values as don't care
+   * - ``bnt_msm_loader``
+     - +687.3
+     - -17.1 (missed)
+     - 41,309
+     - 52,968, 18.6%
+     - 0, 0
+     - 11.9 min
+     - proved, 207 s, unknown RTL values as don't care
+   * - ``bnt_msm_sched``
+     - +609.7
+     - +17.8
+     - 46,195
+     - 43,492, 21.1%
+     - 0, 0
+     - 18.8 min
+     - proved, 333 s
+   * - ``bnt_msm_buckets``
+     - +1,512.2
+     - +22.9
+     - 19,006
+     - 23,818, 25.5%
+     - 0, 0
+     - 6.2 min
+     - proved, 11 s
+   * - ``bnt_mont_mul_384``
+     - +1,452.7
+     - -0.1 (missed)
+     - 555,477
+     - 155,287, 53.5%
+     - 0, 0
+     - 64.1 min
+     - proved, 1,792 s
+   * - ``bnt_msm_reduce``
+     - +687.9
+     - +21.1
+     - 101,691
+     - 104,155, 26.8%
+     - 0, 0
+     - 14.1 min
+     - proved, 25 s
+
+The reduced top level's synthesis gives 450,372 cells and a worst setup
+slack of -59.9 ps by ideal clocks, on one path from the queue's ring tail
+to its descriptor address register. Layout repairs it, and the routed
+block meets setup with +261.0 ps. The queue alone meets the clock in
+synthesis (+99.7 ps).
+
+Two blocks miss a target after two attempts each. The loader's hold
+repair, first by the flow alone and then to a margin of 20 ps with the
+second repair, left -29.4 ps and then -17.1 ps at the BC corner (two
+endpoints, a total of -25.0 ps), on paths from the beat input to the write
+pins of the register files, which hold for 50 ps. The 384-bit
+multiplier misses hold by 0.12 ps on one endpoint at the BC corner. Its
+hold was repaired to a margin of zero, like the 256-bit multiplier's, and
+a second run with a margin was not made, because a run takes an hour and
+the reduced top level needed the machine. The controller (-37.9 ps) and
+the bucket RAM (-76.8 ps) missed hold in their first runs, with the flow's
+hold repair alone, and met it with the second repair.
+
+The hold buffers make up most of the cells of the units with registered
+inputs: the reducer has 20,695 cells in synthesis and 101,691 after
+layout, and the DMA 17,074 and 37,395. Their input delays are timed from
+an ideal clock, so every input path into a register must be delayed by
+about the clock tree's insertion delay. In the top level these paths come
+from registers on the same clock tree.
+
+The proofs of the controller, the DMA and the loader take unknown RTL
+values as don't care. In the loader one source is the three-entry output
+FIFO, whose read of a fourth entry gives x in the RTL, and the others were
+not traced.
+
+Gate-level runs
+~~~~~~~~~~~~~~~
+
+``make gls-msm-synth`` synthesizes the reduced top level with the settings
+of its layout (``make synth-msm-reduced``, the same netlist as the
+layout's input) and runs the cases of ``dv/msm/tests/cases/gls`` on it.
+``make gls-msm`` runs them on the routed netlist. The netlist is simulated
+without delays, with the ASAP7 cell models and the register-file models
+of ``dv/macros``, and every flip-flop and macro word starts at X. With
+``BNT_NETLIST`` defined the testbench connects the netlist without
+parameter overrides, and at each exit from reset it checks that
+``o_pready``, ``o_pslverr``, ``o_irq``, the AXI valids and
+``o_axi_bready`` and ``o_axi_rready`` are known, and counts as an error
+every later cycle in which one of them is unknown.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Content
+   * - ``gls_msm_reset_jobs``
+     - a reset during the accumulation of a 64-point job and another during
+       the result write of a 17-point job, every register read in the
+       first cycles after each reset, then jobs of 40 (equal scalars) and
+       17 points, at the reduced top level's build
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Netlist
+     - Result
+   * - ``make gls-msm-synth``
+     - synthesized, 450,372 cells
+     - passed, 168 checks, among them the three exits from reset with
+       every control output known, 221 s of wall time and 63 s of CPU in
+       the simulator
+   * - ``make gls-msm``
+     - routed, 554,703 cells
+     - passed, 168 checks, the three exits from reset among them, 30 s of
+       wall time and 54 s of CPU in the simulator
