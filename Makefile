@@ -31,8 +31,14 @@ MUL_MSM_BUILDS := 384 64q
 MUL_MODULUS_384 := 0x1a0111ea397fe69a4b1ba7b6434bacd764774b84f38512bf6730d2a0f6b0f6241eabfffeb153ffffb9feffffffffaaab
 MUL_MODULUS_64q := 0x3fffffffffffffc7
 MUL_WIDTH_64q := 64
-MUL_LATENCY_384 := 40
-MUL_LATENCY_64q := 40
+# the MSM engine's multiplier latency is read from its package, and the build stops without it
+MSM_MUL_LATENCY := $(shell sed -n 's/^ *localparam int unsigned MSM_MUL_LATENCY = \([0-9][0-9]*\);.*/\1/p' \
+  rtl/msm/bnt_msm_pkg.sv)
+ifneq ($(words $(MSM_MUL_LATENCY)),1)
+$(error MSM_MUL_LATENCY not found once in rtl/msm/bnt_msm_pkg.sv)
+endif
+MUL_LATENCY_384 := $(MSM_MUL_LATENCY)
+MUL_LATENCY_64q := $(MSM_MUL_LATENCY)
 MUL_384_GENERICS := -GFIELD_W=384 "-GMODULUS=384'h$(subst 0x,,$(MUL_MODULUS_384))" \
   -GLATENCY=$(MUL_LATENCY_384)
 MUL_FILES := rtl/bnt_pkg.sv -F rtl/mont_mul.f dv/mul/bnt_mont_mul_tb.sv
@@ -73,22 +79,26 @@ include $(sort $(wildcard dv/msm/*/*.mk))
 REQUIRED_TOOLS := $(SIM_TOOL) $(SYNTH_TOOL) $(VERILATOR) $(SLANG) $(VERIBLE_FORMAT) $(PYTHON) $(CC)
 
 .PHONY: all check check-tools lint lint-format format elab test test-model test-units test-mul test-top test-verilator \
-  test-macros test-agen-macros test-release synth synth-mul synth-mul-384 synth-lane synth-reduced equiv gls \
+  test-macros test-agen-macros test-release synth synth-mul synth-mul-384 synth-lane synth-msm synth-reduced equiv gls \
   gls-synth synth-msm-reduced gls-msm gls-msm-synth mutants mutants-seek clean
 
 all: lint elab test
 
-# What CI runs. Every step starts at once, and the three that run pools of their own split
-# the cores, half to the top-level cases and a quarter each to coverage and the mutants.
-# Each pool starts its longest runs first.
+# What CI runs. Every step starts at once, and the three that run pools of their own take
+# half of the cores each for the top-level cases and the mutants and a quarter for coverage,
+# so the pool that finishes last still has workers for the cores the others leave idle.
+# Each pool starts its longest runs first. Make hands out its job slots in the order of the
+# goals, so the pools and the longest single steps come first, ahead of the many short ones.
 TOP_JOBS ?= $(JOBS)
 MUTANT_JOBS ?= $(JOBS)
 CHECK_SPLIT = TOP_JOBS=$(shell echo $$(( ($(JOBS) + 1) / 2 ))) \
   COVERAGE_JOBS=$(shell echo $$(( ($(JOBS) + 3) / 4 ))) \
-  MUTANT_JOBS=$(shell echo $$(( ($(JOBS) + 3) / 4 )))
+  MUTANT_JOBS=$(shell echo $$(( ($(JOBS) + 1) / 2 )))
+CHECK_FIRST = mutants coverage test-top $(MSM_TOP_TESTS) lint-msm-padd-steps lint-msm-padd-64 \
+  lint-msm-narrow test-model formal
 
 check:
-	$(MAKE) $(CHECK_SPLIT) lint elab test formal formal-sim coverage mutants
+	$(MAKE) $(CHECK_SPLIT) $(CHECK_FIRST) lint elab test formal-sim
 
 check-tools:
 	@for tool in $(REQUIRED_TOOLS); do \
@@ -304,6 +314,9 @@ synth-mul-384: export SYNTH_SDC := syn/bnt_mont_mul.sdc
 synth-mul-384: export SYNTH_OUT := $(BUILD)/synth/bnt_mont_mul_384
 synth-mul-384: export SYNTH_PARAMS := FIELD_W=384 MODULUS=384'h$(subst 0x,,$(MUL_MODULUS_384)) \
   LATENCY=$(MUL_LATENCY_384)
+# the timing model of the multiplier at its boundary, for the MSM engine's top level
+MSM_MUL_MODEL := $(BUILD)/synth/bnt_mont_mul_384/bnt_mont_mul.lib
+synth-mul-384: export SYNTH_MODEL := $(MSM_MUL_MODEL)
 synth-lane: export SYNTH_TOP := bnt_lane
 synth-lane: export SYNTH_FILES := $(BUILD)/synth/lane.f
 synth-lane: export SYNTH_SDC := syn/bnt_lane.sdc
@@ -327,6 +340,41 @@ synth-lane:
 	printf '%s\n' '$(CURDIR)/rtl/bnt_pkg.sv' '-F $(CURDIR)/rtl/mont_mul.f' \
 	  $(addprefix $(CURDIR)/rtl/lane/,bnt_lane_delay.sv bnt_lane_addsub.sv bnt_lane.sv) > $(SYNTH_FILES)
 	$(SYNTH) 2>&1 | tee $(SYNTH_OUT)/synth.log; exit $${PIPESTATUS[0]}
+
+# The MSM engine at full width: the twelve 384-bit multipliers of its adder would make the flat
+# design millions of cells, so the multiplier is synthesized once by synth-mul-384, and the rest
+# of the top level takes it as a black box timed by that run's model of its registered boundary.
+MSM_SYNTH_OUT := $(BUILD)/synth/bnt_msm_top
+# endpoints within this slack in ps are listed by unit
+MSM_REPORT_SLACK ?= 100
+
+synth-msm: private export SYNTH_TOP := bnt_msm_top
+synth-msm: private export SYNTH_FILES := rtl/msm.f
+synth-msm: private export SYNTH_SDC := syn/bnt_msm_top.sdc
+synth-msm: private export SYNTH_OUT := $(MSM_SYNTH_OUT)
+synth-msm: private export SYNTH_DEFINES := BNT_RAM_MACROS
+synth-msm: private export SYNTH_BLACKBOXES := bnt_mont_mul
+synth-msm: private export SYNTH_LIBS := $(ASAP7_SLOW_LIBS)
+synth-msm: private export SYNTH_MACRO_LIBS := $(ASAP7_MACRO_LIBS) $(MSM_MUL_MODEL)
+synth-msm: private export SYNTH_DONT_USE := $(ASAP7_DONT_USE)
+synth-msm: private export SYNTH_THREADS := $(JOBS)
+synth-msm: private export SYNTH_ENDPOINT_SLACK := $(MSM_REPORT_SLACK)
+# the report is written before the slack is judged, so that a miss is reported in full
+synth-msm: private export SYNTH_SLACK_CHECK := 0
+
+$(MSM_MUL_MODEL): rtl/bnt_pkg.sv rtl/msm/bnt_msm_pkg.sv rtl/mont_mul.f $(wildcard rtl/mul/*.sv) rtl/common/bnt_prefix_adder.sv \
+  syn/bnt_mont_mul.sdc tools/synth.tcl
+	$(MAKE) synth-mul-384
+
+synth-msm: $(MSM_MUL_MODEL)
+	mkdir -p $(SYNTH_OUT)
+	$(SYNTH) 2>&1 | tee $(SYNTH_OUT)/synth.log; exit $${PIPESTATUS[0]}
+	$(SYNTH_REPORT) --out $(SYNTH_OUT) --top $(SYNTH_TOP) --slack $(MSM_REPORT_SLACK) \
+	  --box bnt_mont_mul=$(BUILD)/synth/bnt_mont_mul_384 \
+	  > $(SYNTH_OUT)/report.txt
+	cat $(SYNTH_OUT)/report.txt
+	awk '{ if ($$1 < 0) { print "synth-msm: worst setup slack " $$1 " ps, the clock is missed"; exit 1 } }' \
+	  $(SYNTH_OUT)/slack.txt
 
 MUTANT_ARGS = --build $(BUILD)/mutants --jobs $(MUTANT_JOBS) --sim-run "$(TOP_SIM_RUN)" \
   --compile-error '$(SIM_COMPILE_ERROR)'

@@ -255,6 +255,17 @@ as parameters: 32 beats at most, descriptor fetches of one beat at
      - ``counter``, ``countermin``, ``stallcheck``
    * - Level of ``o_irq`` against ``IRQ_STATUS & IRQ_ENABLE``
      - ``irq``
+   * - Number of read bursts that touch a range since the last head
+       write, which counts the passes that read an item and the bursts
+       of a chunk split at 4 KiB
+     - ``arcount``
+   * - Most data read bursts and most distinct read IDs outstanding at
+       once, from each AR handshake to the RLAST beat of its burst
+     - ``readpeak``
+   * - Whether ``PERF_ACC_CYCLES`` still counts at a given moment, which
+       tells at the ports whether a pass is accumulating or draining, or
+       has drained
+     - ``moving``
 
 The projective comparison is done in the testbench, because the block's
 representative depends on memory timing. It forms X Z' and X' Z as
@@ -286,8 +297,10 @@ to the script's folder.
      - wait for that many status write responses, or check the count
    * - ``watch r|w LO HI``, ``waitacc COUNT CYCLES``
      - wait for that many bursts that touch the range
-   * - ``err LO HI r|w RESP``, ``errclear``, ``errlog``, ``errfirst DESC INDEX``
-     - error responses on a range, and the check of an AXI_ERROR job
+   * - ``err LO HI r|w RESP [SKIP]``, ``errclear``, ``errlog``,
+       ``errfirst DESC INDEX``
+     - error responses on a range after the first ``SKIP`` bursts that
+       touch it, and the check of an AXI_ERROR job
    * - ``delay LO HI r|w CYCLES``, ``delayclear``
      - added latency on a range
    * - ``guard r|w LO HI``, ``unguard``
@@ -309,6 +322,17 @@ to the script's folder.
      - reset, or reset with an APB write held in its access phase
    * - ``irq LEVEL CYCLES``, ``idle CYCLES``, ``end``
      - wait for the interrupt level, wait, end of script
+   * - ``arclear``, ``arcount LO HI MIN MAX``
+     - clear the log of read bursts, and check how many of them touch
+       the range
+   * - ``readpeak MIN``
+     - at least ``MIN`` distinct read IDs outstanding at once since the
+       last ``arclear``
+   * - ``moving OFF 0|1 GAP``
+     - read a register twice ``GAP`` cycles apart and check whether it
+       changed
+   * - ``cycles LABEL``
+     - show the current cycle
 
 Running the cases
 -----------------
@@ -329,7 +353,9 @@ target.
    * - ``make test-msm-top``
      - ``dv/msm/tests/cases``, every case at ``FIELD_W`` 64, in CI
    * - ``make test-msm-top-384``
-     - ``dv/msm/tests/cases/w384``, the default build on BLS12-381
+     - ``dv/msm/tests/cases/w384``, BLS12-381 at ``FIELD_W`` 384
+   * - ``make test-msm-top-384-ci``
+     - ``MSM_CI_384_CASES`` (``w384/bls_ci_n2``), in CI
    * - ``make test-msm-perf``
      - ``dv/msm/tests/cases/perf``, thousands of points with memory latency
        of 150 cycles and 20% ready stalls
@@ -337,8 +363,9 @@ target.
      - ``MSM_VERILATOR_CASES`` under Verilator
 
 ``MSM_TOP_CASES`` names a subset of the cases of the first two targets.
-Only ``make test-msm-top`` is part of ``make test`` and CI. The full-width
-set takes about 1,100 s of CPU, more than CI can spare. The Verilator
+``make test-msm-top`` and ``make test-msm-top-384-ci`` are part of
+``make test`` and CI. The whole full-width set takes about 1,100 s of CPU,
+more than CI can spare, so CI runs one short full-width case. The Verilator
 target reads its own list of known failures,
 ``dv/msm/known_failures_verilator.txt``, and goes on past a failed
 assertion so that every check is reported.
@@ -395,7 +422,14 @@ passes holds a single window.
      - 10
      - 4
      - 16
-     - ``w384/*``
+     - ``w384/*`` except ``w384/bls_ci_n2``
+   * - full width, short scalars
+     - ``0x1ffffffffe1`` (41 bits, W = 5 in two passes), on BLS12-381 at
+       ``FIELD_W`` 384
+     - 10
+     - 4
+     - 16
+     - ``w384/bls_ci_n2``
 
 Cases
 -----
@@ -503,6 +537,64 @@ before the script is written.
        or DONE
    * - ``abort_idle``
      - abort with no job in flight clears ``CTRL.ENABLE`` only
+   * - ``read_error_scalars_slverr_second_pass``
+     - SLVERR on the scalars of a middle chunk in the second pass (the
+       first pass reads them with OKAY), with a job queued behind it that
+       runs to DONE without a register access
+   * - ``read_error_points_decerr_last_pass``
+     - DECERR on the point of the partial last chunk in the last pass,
+       with a job queued behind it
+   * - ``write_error_result_next_queued``
+     - DECERR on the result write, with a job queued behind it
+   * - ``queue_error_fetch_next_queued``, ``queue_error_status_next_queued``
+     - DECERR on a descriptor fetch and SLVERR on a status write, each
+       with a job queued behind it that is not fetched and writes no
+       status for 300 cycles, then both jobs run in ring order once
+       ``CTRL.ENABLE`` is set
+   * - ``outcomes_back_to_back``
+     - BAD_DESC, NON_CANONICAL, AXI_ERROR (DECERR on a point read) and two
+       DONE jobs, one without the IRQ bit, queued with one head write
+   * - ``abort_queued_before_fetch``
+     - abort with a job in the ring and ``CTRL.ENABLE`` clear, which
+       fetches nothing, writes no status and changes no register, and the
+       job runs to DONE once enabled
+   * - ``abort_first_pass_streaming``
+     - abort in the first pass of 200 points with 150-cycle reads and 20%
+       stalls, 20 cycles after the eleventh chunk's point read, while
+       ``PERF_ACC_CYCLES`` counts, and no second pass read
+   * - ``abort_between_passes_drain``
+     - abort 650 cycles after the first pass's last point read, while
+       ``PERF_ACC_CYCLES`` still counts, and no second pass read
+   * - ``abort_between_passes_reduction``
+     - abort 1,200 cycles after the first pass's last point read, after
+       ``PERF_ACC_CYCLES`` has stopped and before the second pass reads,
+       with ``PERF_ACC_ADDS`` equal to the model's count for the first
+       pass's windows
+   * - ``abort_last_pass_combination``
+     - abort 4,000 cycles after the last pass's last point read, after
+       ``PERF_ACC_CYCLES`` has stopped and with no result write, with
+       ``PERF_ACC_ADDS`` equal to the model's count for every window
+   * - ``abort_status_write``
+     - abort with the status write's response held back, after which the
+       job keeps DONE and its result with one status write, and
+       ``CTRL.ENABLE`` is clear
+   * - ``split_4k_chunks``
+     - points at offsets 0xf80 and 0xc00 of a page and scalars at 0xfc0
+       and 0xf00, so chunks cross 4 KiB boundaries, with exactly two
+       bursts a pass touching the beats on either side of the first
+       boundary inside a chunk, reordered reads and 10% stalls
+   * - ``read_ids_all_in_use``
+     - reads answered after 1,000 cycles with reordering across IDs, and
+       chunks split at 4 KiB, needing all 31 data read IDs outstanding at
+       once (a known failure, see Results)
+   * - ``adder_special_operands``
+     - three jobs with small scalars, so that buckets collide. In the
+       first, placed by hand, one bucket takes P, P, -P and -P from memory
+       and then another point, one takes a point with digits 5 and -5 and
+       then another point, points are doubled, a point and its negation
+       empty a bucket in two windows, and points at infinity lie among
+       them. The second repeats one point with digits 1 to 3 and -1 to
+       -3, and the third has negated pairs with digits 7 and -7
    * - ``queue_error_fetch``, ``queue_error_status``
      - SLVERR and DECERR on descriptor fetches and on status writes,
        ``QERR_INFO``, ``QERR_ADDR``, ``RING_TAIL``, ``STATUS``, the
@@ -540,6 +632,9 @@ before the script is written.
      - points at infinity, and P with -P, on BLS12-381
    * - ``w384/bls_read_error``, ``w384/bls_non_canonical``
      - DECERR on a point read, and x = q with a scalar equal to r
+   * - ``w384/bls_ci_n2``
+     - BLS12-381 with two points and a short scalar modulus on the
+       default windows, the full-width case of CI
    * - ``perf/perf_n4096``, ``perf/perf_n2048_small_windows``
      - cycles of the job, ``PERF_ACC_ADDS`` / ``PERF_ACC_CYCLES`` and
        ``PERF_ADDS`` / ``PERF_CYCLES``, with latency of 150 cycles and 20%
@@ -554,7 +649,7 @@ Coverage of the specification
    * - Section
      - Cases
    * - Parameters
-     - the six builds, ``CAPS``, ``FIELD`` and ``SCALAR`` in every case
+     - the seven builds, ``CAPS``, ``FIELD`` and ``SCALAR`` in every case
    * - Ports, Reset
      - every case (assertions), ``reset_mid_job``, ``reset_first_cycles``
    * - APB slave, Registers
@@ -567,8 +662,8 @@ Coverage of the specification
    * - Memory formats
      - ``n*``, ``noncanon_*``, ``points_infinity``, every result check
    * - Job outcomes
-     - ``noncanon_*``, ``read_error_*``, ``write_error_result``,
-       ``abort_*``, ``bad_desc_*``
+     - ``noncanon_*``, ``read_error_*``, ``write_error_result*``,
+       ``abort_*``, ``bad_desc_*``, ``outcomes_back_to_back``
    * - Ordering
      - every case (traffic checks), ``queue_error_status``
    * - Abort and queue errors
@@ -577,11 +672,99 @@ Coverage of the specification
      - ``interrupt``, every job's check
    * - Memory traffic
      - every case (traffic checks), ``n17_odd`` and ``n15`` (no read past
-       the last item), ``memory_slow_stalls``
+       the last item), ``memory_slow_stalls``, ``split_4k_chunks``,
+       ``read_ids_all_in_use``
    * - Method
-     - ``digits_*``, ``scalars_*``, ``build_*``, ``perf_counters``
+     - ``digits_*``, ``scalars_*``, ``build_*``, ``perf_counters``,
+       ``points_*``, ``point_repeated``, ``adder_special_operands``
    * - Performance
      - ``perf/*``, which report figures and check none against a target
+
+Rules and cases
+~~~~~~~~~~~~~~~
+
+The rules below each need a case of their own, because the traffic checks
+of every case do not reach them. Each outcome code of the Job outcomes
+section is written by at least one case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Cases
+   * - DONE
+     - every ``n*`` case, and the jobs after each error and abort
+   * - NON_CANONICAL
+     - ``noncanon_*``, ``outcomes_back_to_back``
+   * - AXI_ERROR
+     - ``read_error_*``, ``write_error_result*``, ``outcomes_back_to_back``
+   * - ABORTED
+     - ``abort_*`` except ``abort_status_write``, ``abort_idle`` and
+       ``abort_queued_before_fetch``
+   * - BAD_DESC
+     - ``bad_desc_*``, ``outcomes_back_to_back``, ``queue_error_status``
+   * - SLVERR on a descriptor fetch, a queue error
+     - ``queue_error_fetch``, ``interrupt``
+   * - DECERR on a descriptor fetch
+     - ``queue_error_fetch``, ``queue_error_fetch_next_queued``
+   * - SLVERR on a scalar read
+     - ``read_error_scalars_slverr_second_pass``
+   * - DECERR on a scalar read
+     - ``read_error_scalars_decerr``
+   * - SLVERR on a point read
+     - ``read_error_points_slverr``
+   * - DECERR on a point read
+     - ``read_error_points_decerr_last_pass``, ``outcomes_back_to_back``,
+       ``w384/bls_read_error``
+   * - SLVERR and DECERR on the result write
+     - ``write_error_result``, and DECERR with a job queued behind in
+       ``write_error_result_next_queued``
+   * - SLVERR and DECERR on a status write, a queue error
+     - ``queue_error_status``, and SLVERR with a job queued behind in
+       ``queue_error_status_next_queued``
+   * - After an error or an abort the block goes on with the next
+       descriptor
+     - ``read_error_*_pass``, ``write_error_result_next_queued``,
+       ``outcomes_back_to_back``
+   * - After a queue error the block stops fetching, and fetches from
+       ``RING_TAIL`` once enabled
+     - ``queue_error_*``
+   * - Abort before the descriptor fetch
+     - ``abort_queued_before_fetch``, ``abort_idle``
+   * - Abort during the descriptor fetch
+     - ``abort_fetch``
+   * - Abort while the first pass streams in
+     - ``abort_before`` (before any data), ``abort_first_pass_streaming``
+   * - Abort in a later pass
+     - ``abort_during``
+   * - Abort in the drain between passes
+     - ``abort_between_passes_drain``
+   * - Abort during reduction, after a pass has drained and before the
+       next pass reads
+     - ``abort_between_passes_reduction``
+   * - Abort during the combination, after the last pass and before the
+       result write
+     - ``abort_last_pass_combination``, ``abort_after_accumulation`` (the
+       default windows)
+   * - Abort during the result write
+     - ``abort_result_write``
+   * - Abort during the status write
+     - ``abort_status_write``
+   * - Bursts split at 4 KiB, chunks of a pass read in full
+     - ``split_4k_chunks``, ``read_ids_all_in_use``, and every case
+       through the memory model's check
+   * - At most 32 reads outstanding, read data reordered across IDs
+     - every case with reordering through the memory model's check,
+       ``read_ids_all_in_use``
+   * - P + P in the adder
+     - ``point_repeated``, ``adder_special_operands``
+   * - P + (-P) in the adder, through memory and through negative digits
+     - ``points_negated_pairs``, ``adder_special_operands``
+   * - The identity as an operand, after a bucket has cancelled
+     - ``points_negated_pairs``, ``adder_special_operands``
+   * - Points at infinity issue no accumulation
+     - ``points_infinity``, ``adder_special_operands`` (with
+       ``PERF_ACC_ADDS``)
 
 Readings of the specification in the cases
 ------------------------------------------
@@ -612,12 +795,38 @@ Where the specification leaves a choice, the cases take the reading below.
 - A register write that is ignored (ring registers while enabled or busy,
   ``RING_HEAD`` not below ``RING_SIZE``) completes without ``PSLVERR``,
   because only unmapped offsets are given one.
+- An abort that meets the status write outstanding leaves the job with
+  the outcome being written (DONE in ``abort_status_write``) and with one
+  status write, because the status word is written in one write and a job
+  that was already ending keeps its own status.
+- A job whose status write failed has run to its end, so its
+  accumulations count in ``PERF_ACC_ADDS``, and they count again when the
+  job runs again after ``CTRL.ENABLE`` is set.
+- Each beat of a chunk is read by exactly one burst in each pass. A chunk
+  across a 4 KiB boundary therefore gives exactly two bursts a pass that
+  touch the beats on either side of it, wherever else its bursts are
+  split.
+- The specification bounds the reads outstanding at 32 and does not
+  require the block to reach that bound. ``read_ids_all_in_use`` asks
+  for all 31 data read IDs at once to show that the pool can be
+  exhausted, and its failure is not a departure from the specification.
+- The phase of a job at an abort is seen at the ports through the reads
+  of its first scalar beat, one a pass, and through ``PERF_ACC_CYCLES``,
+  which counts from the start of each pass to the end of its drain. The
+  reduction after the last pass and the combination cannot be told apart
+  there, so ``abort_last_pass_combination`` is placed by its cycle count,
+  433 cycles before the result write of the same job run without an
+  abort at the same seed, after the last pass has drained.
 
 Results
 -------
 
 ``make test-msm-top`` passed all 59 cases (1,226 s of CPU time in the
-runs) in a run of ``.ci/run`` in a clean clone of the final tree. The
+runs) in a run of ``.ci/run`` in a clean clone of the final tree. After
+the changes for the top level's synthesis (the loader's registered release
+readiness, the descriptor address and the CSR's read and retry registers)
+it passed the 59 cases of that revision again (1,065 s of CPU time in
+the runs), and ``make test-msm-top-verilator`` was not run again. The
 full-width cases and the performance runs are listed under Performance and
 full-width runs below. ``make test-msm-top-verilator`` passed its five
 cases on the final design (a build of 50 minutes on one thread, 34 s of
@@ -627,6 +836,47 @@ start state left ``o_axi_awvalid`` and ``o_axi_bready`` high.
 ``memory_slow_stalls`` requires at least 5 AR stall cycles,
 because an earlier run saw 9 against a minimum of 10. The minimum only
 guards against a run too quiet to test the stall counters.
+
+The fifteen cases from ``read_error_scalars_slverr_second_pass`` to
+``adder_special_operands`` in the case table ran on the RTL of this
+revision with ``make test-msm-top`` and ``MSM_TOP_CASES`` naming them, one
+at a time. Fourteen passed, and ``read_ids_all_in_use`` failed as listed
+in ``dv/msm/known_failures.txt`` (280 s of CPU in the runs, 458 s of
+wall-clock time). The 59 cases before them passed again with the
+testbench and case generator of this revision, in three runs of the
+target with ``MSM_TOP_CASES`` naming one, 29 and 29 of them (1,063 s of
+CPU in the runs). The four abort cases of the table below gave the same cycles with
+``SEED`` 2, which changes the random start state. At most 21 data reads, with 21 distinct IDs, were
+outstanding at once while reads took 1,000 cycles and every other point
+chunk was split at 4 KiB, so the 31 data read IDs were never all in use.
+The aborts landed as the table below shows. The last three cases share
+one job of 40 points, whose first pass reads end at cycle 146, whose second
+pass reads start at cycle 1,880, whose last pass reads end at cycle 3,858
+and whose result write starts at cycle 8,304 when it is not aborted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Abort at cycle
+     - ``PERF_ACC_CYCLES`` over 8 cycles
+     - Reads of the first scalar beat
+   * - ``abort_first_pass_streaming``
+     - 991
+     - 716 to 726
+     - 1
+   * - ``abort_between_passes_drain``
+     - 809
+     - 665 to 675
+     - 1
+   * - ``abort_between_passes_reduction``
+     - 1,359
+     - 801 to 801
+     - 1
+   * - ``abort_last_pass_combination``
+     - 7,871
+     - 3,391 to 3,391
+     - 3
 
 Faults found
 ------------
@@ -659,6 +909,47 @@ the current one.
 The non-canonical kinds passed as the only job after reset
 (``noncanon_first_*``) throughout.
 
+After the loader's release readiness was registered a cycle ahead,
+``perf_counters`` failed eight write checks: a status beat was accepted a
+cycle before its address, which AXI allows, and the testbench's write
+checker had dropped a beat that found no burst. Its bursts were then out of
+step, and every later beat was checked against the wrong burst. The
+checker now holds such beats until their address arrives, and the case
+passes.
+
+Proofs
+------
+
+Three units have proofs at small builds, each property also run as an
+assertion in a random testbench (``make formal``, ``make formal-sim``).
+They are described in the Bandoneon-NTT formal proofs, section MSM engine
+proofs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Proved
+     - Kind
+   * - scheduler
+     - one accumulation per bucket between read and write-back, every item
+       issued exactly once with its own point, a retry entry with a free
+       bucket issued within 2 ``QUEUE_DEPTH`` - 2 cycles and an input item
+       within ``QUEUE_DEPTH`` + 1
+     - unbounded, ``QUEUE_DEPTH`` 3, 4 and 8
+   * - reducer
+     - no chain RAM read of an entry with an addition pending, R after T
+       in every chain and U after V in every window
+     - unbounded, four builds of ``WINDOWS_PER_PASS`` and
+       ``REDUCE_SEGMENTS``
+   * - loader
+     - release in index order, each item once, ``o_done`` after all N
+     - unbounded, every N
+   * - loader
+     - the lowest offending index reported, nothing released at or after
+       an offending or failed item
+     - bounded, depth 16 (the first two items of a pass)
+
 Not tested
 ----------
 
@@ -669,11 +960,311 @@ Not tested
   and a ``PERF_CTRL`` clear in the same cycle as an increment, cannot be
   placed by the script and are not aimed at.
 - Wrap-around of the performance counters.
-- N above a few thousand, and N = 2^26.
+- N above a few thousand, and N = 2^26, at the top level. The loader's
+  release order is proved for every N up to 2^26.
+- All 31 data read IDs in use at once, which ``read_ids_all_in_use``
+  aims at and does not reach.
+- An abort inside the drain proper, after the last accumulation of a pass
+  has issued and before it is written, cannot be told at the ports from
+  one during late accumulation. ``abort_between_passes_drain`` lands in
+  one of the two.
 - A job with both a failing burst and a non-canonical item, whose outcome
   is free.
 - Descriptors changed while the block owns them, and overlapping data,
   whose results are undefined.
+
+Coverage
+--------
+
+``make coverage-msm``, which ``make coverage`` runs beside the NTT
+engine's coverage, measures line and branch coverage of the MSM RTL and
+counts the cover points below, all under Verilator. It builds the
+top-level testbench once, at the narrow build, with line coverage
+(``--coverage-line``), the cover properties (``--coverage-user``) and
+the cover module ``dv/msm/tb/bnt_msm_cover.sv``, which is bound into the
+scheduler, the reducer's chains, the point adder, the controller, the
+queue and the DMA. It runs the cases of ``MSM_COVERAGE_CASES`` on that
+build, and beside them builds and runs the unit benches of
+``MSM_COVERAGE_UNITS`` with the same options, one at a time. The data
+files are merged with ``verilator_coverage`` and reported by
+``dv/coverage/coverage_report.py``, the NTT engine's report, with the
+figures of every file in ``rtl/msm``. The report, the merged data, an
+annotated copy of each source and the list of uncovered lines and
+branches are written to ``build/msm-coverage/report``.
+
+The target fails when a case or a bench fails, when a case or a bench
+leaves no data file, when a line of a data file is not parsed, when line
+or branch coverage of ``rtl/msm`` is below 90%, when an exclusion matches
+no line, when a cover point bin is zero and not listed as a known miss,
+or when a counted cover point is missing from the table below or the
+reverse. Points are merged over instances, builds and runs, and lines and
+branches are counted as the NTT engine test plan describes under Code
+coverage.
+
+The files shared with the NTT engine (the multiplier, the FIFO, the RAM
+wrapper, the prefix adder, the performance counter and the packages
+``bnt_pkg`` and ``bnt_dma_pkg``) are shown apart in the report, without a
+limit, and are not part of the figures of the table below. Their limit is
+checked by the NTT engine's coverage, which runs them at the NTT engine's
+widths. The MSM engine's runs take the multiplier at 64 bits only.
+
+Runs
+~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Runs
+   * - top level, narrow build (c 4, K 2, S 2, ``SCALAR_MODULUS``
+       ``0xfff1``)
+     - the cases of ``MSM_COVERAGE_CASES``
+   * - scheduler, ``sched-c4k1``
+     - the bench of ``make test-msm-sched-c4k1``
+   * - reducer, ``reduce-c5k1s1``, ``reduce-c6k2s8t`` and
+       ``reduce-c10k4s16f``
+     - the benches of ``make test-msm-reduce-*`` of the same builds: one
+       segment with an abort, T steps first, and the fixed order with an
+       abort
+   * - DMA and loader, ``stream-64``
+     - the bench of ``make test-msm-stream-64``
+
+The lists were chosen from a run of 20 cases and 9 benches (the
+scheduler at c 6 and K 4, the reducer at c 6, K 3 and S 4, the fixed
+order at c 6, K 2 and S 8, and the recoder at the default windows besides
+the runs above), which reached the same figures and bins. An earlier run
+of 15 other or shared cases added one branch, which only
+``ring_back_to_back`` hit (see Uncovered code). The remaining CI cases
+have not been run for coverage. The point adder's own bench
+(``padd-64``) is left out, because its build holds another twelve
+multipliers and cost as much as the top level's, while the top level runs
+every line and branch of the adder. ``make coverage-msm-unit-padd-64``
+runs it alone. Other benches and cases can be given to the target in
+``MSM_COVERAGE_UNITS`` and ``MSM_COVERAGE_CASES``.
+
+Build and run time
+~~~~~~~~~~~~~~~~~~
+
+The top level is built once, and every case of the list runs on that
+build. Its C++ is compiled without optimization (``COVERAGE_CFLAGS``, as
+for the NTT engine) on ``COVERAGE_BUILD_JOBS`` (2) jobs. In the run of the
+results below the build took 433 s of processor time (797 s of wall-clock
+time on a loaded machine). An earlier build of the same model without the
+cover module took 308 s of wall-clock time, of which 107 s were Verilator's
+conversion and 191 s the C++ compile, with 333 s of user and 15 s of
+system time. The build of ``make test-msm-top-verilator``, optimized on
+one thread, had taken 50 minutes.
+
+Of the 116 MB of C++ that Verilator writes for the top level, 101 MB is
+the multiplier. Verilator writes the sequential logic of each of the
+adder's twelve multiplier instances as functions of their own, with or
+without coverage counters in the multiplier, so the multiplier's code is
+compiled twelve times and a cycle runs through twelve copies of it. A
+Verilator configuration file with ``hier_block`` for ``bnt_mont_mul``,
+built with ``--hierarchical``, made Verilator write the multiplier once as
+a library (9.5 MB of C++), but the top level still kept its own flat copy
+of the multiplier, and the build ended without an executable. The
+coverage build therefore uses no hierarchical blocks. The unoptimized
+model runs a case in 31 to 132 s of processor time, so the case list is
+a chosen subset of the CI cases and not all of them.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/msm/coverage/exclusions.txt`` lists every excluded region with its
+reason, in the form of the NTT engine's list, and the report prints how
+many points each removed and how many of those were hit. Two kinds of
+code are excluded.
+
+- Checker state under ``ifndef SYNTHESIS`` that exists only to feed
+  assertions.
+- Constant functions that compute parameters and tables during
+  elaboration and are never called while the simulation runs (the
+  package's derived values, the adder's b3 and reduction tables, and the
+  recoder's carry threshold).
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are ``cover property`` statements of
+``dv/msm/tb/bnt_msm_cover.sv``, bound into the units named below and
+labelled ``POINT__BIN``. Verilator counts each in the coverage data
+(``--coverage-user``), and the report sums the counts over every run. A
+bin is hit when its condition holds in a cycle outside reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Bins
+     - Counted when
+     - Hit by
+   * - ``retry_queue``
+     - full, rotate, push_at_head_issue, hot_bucket_at_bound
+     - in the scheduler, the retry queue is full, a blocked head moves to
+       the tail, a stream item for a busy bucket is pushed in the cycle
+       that the head issues, or the stream item's bucket is busy while the
+       queue is full and its head does not issue
+     - the scheduler bench, and ``points_negated_pairs``
+   * - ``reduce_pick``
+     - t_first, r_first, lowest_chain, lowest_over_turn, wrap,
+       r_after_t
+     - in the reducer's chains, a T step is chosen while an R step also
+       requests, or the reverse, the lowest of several requesting chains
+       is chosen, a chain below the round-robin turn is chosen while the
+       chain of the turn requests, the turn wraps to a lower chain because
+       none at or above it requests, or a chain's R step is chosen in the
+       cycle after its T step
+     - t_first in ``reduce-c6k2s8t`` (T steps first) only, the others in
+       every top-level job, and lowest_over_turn in none
+   * - ``adder_input``
+     - p_plus_p, p_plus_minus_p, identity_p1, identity_p2
+     - an addition enters the adder with projectively equal operands, with
+       operands that are each other's negation, or with the identity
+       (Z = 0) as its first or second operand
+     - every top-level job (doublings and empty buckets), and
+       p_plus_minus_p in ``points_negated_pairs``
+   * - ``status``
+     - done, non_canonical, axi_error, aborted, bad_desc
+     - the queue issues a status write with that code
+     - the cases of each outcome
+   * - ``abort``
+     - idle, pass_start, accumulate, acc_drain, reduce, combine, result,
+       result_wait, stop, report
+     - the job's abort rises while the controller is in that state (idle
+       when the queue holds the job before the controller takes it)
+     - ``abort_fetch``, ``abort_before`` and ``abort_result_write``, and
+       the known misses below
+   * - ``axi_error``
+     - descriptor, scalars, points, result, status
+     - an error response arrives on a read or write of that kind
+     - the DMA and loader bench, and ``interrupt``,
+       ``read_error_points_slverr``, ``write_error_result`` and
+       ``queue_error_status`` (scalars in the bench only)
+   * - ``read_split``
+     - page
+     - the DMA splits a chunk request at a 4 KiB boundary
+     - the DMA and loader bench only
+   * - ``read_ids``
+     - exhausted
+     - a chunk request waits with all 31 data IDs in use
+     - the DMA and loader bench only
+
+Known misses
+~~~~~~~~~~~~
+
+``dv/msm/coverage/known_misses.txt`` lists every bin that no run hits,
+with its reason and the case that would hit it. A listed bin that stays at
+zero does not fail the run.
+
+- ``abort``: pass_start, acc_drain, reduce, combine, result, stop and
+  report. The narrow cases abort during the descriptor fetch, during
+  accumulation and during the result write only. ``abort_after_accumulation``
+  aborts 3,000 cycles after the last point read of the last pass, in its
+  reduction or in the combination, but on the default windows, whose build
+  the coverage run leaves out. PASS_START, RESULT and REPORT last one cycle, so
+  only an abort timed to that cycle can hit them.
+- ``reduce_pick``: lowest_over_turn. The fixed order of the reducer benches
+  (``reduce-c6k2s8f`` and ``reduce-c10k4s16f``) never chose a chain below
+  the round-robin turn while the chain of the turn requested, so in these
+  runs the fixed order picked exactly as the round robin would.
+
+Results
+~~~~~~~
+
+The figures below were measured by ``make coverage-msm COVERAGE_JOBS=2``
+on the RTL of this revision, with the case and bench lists of
+``dv/msm/coverage/coverage.mk`` (10 cases and 5 benches, all passing), on
+a machine shared with other work (a load average of 30 to 50 on 8 cores).
+The run reused the top-level build of the run before it, which had taken
+433 s of processor time (797 s of wall-clock time), and itself took 449 s
+of wall-clock time and 836 s of processor time (812 s user, 24 s system),
+590 s of it in the cases. With the build, that is 1,269 s of processor
+time, or about 11 minutes on two idle cores, which was not measured.
+Files with no points are omitted. The shared files are not in the totals.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Lines
+     - Branches
+   * - ``bnt_msm_buckets.sv``
+     - 13/13
+     - 12/12
+   * - ``bnt_msm_csr.sv``
+     - 139/139
+     - 72/72
+   * - ``bnt_msm_ctrl.sv``
+     - 80/83
+     - 54/58
+   * - ``bnt_msm_dma.sv``
+     - 121/121
+     - 58/58
+   * - ``bnt_msm_loader.sv``
+     - 175/175
+     - 71/71
+   * - ``bnt_msm_padd_linear.sv``
+     - 45/45
+     - 8/8
+   * - ``bnt_msm_padd_steps.sv``
+     - 6/6
+     - 2/2
+   * - ``bnt_msm_queue.sv``
+     - 59/61
+     - 42/47
+   * - ``bnt_msm_recoder.sv``
+     - 51/51
+     - 23/23
+   * - ``bnt_msm_reduce.sv``
+     - 31/31
+     - 21/21
+   * - ``bnt_msm_reduce_chains.sv``
+     - 343/343
+     - 74/74
+   * - ``bnt_msm_sched.sv``
+     - 62/63
+     - 38/39
+   * - ``bnt_msm_top.sv``
+     - 6/6
+     - 12/12
+   * - total
+     - 1131/1137 (99.5%)
+     - 487/497 (98.0%)
+
+Every cover point bin was hit except the known misses above. The report
+also shows the shared files. The FIFO, the RAM wrapper, the performance
+counter and the multiplier's points were all hit, except the chunk bound
+functions of ``bnt_mul_adder.sv`` (six lines and four branches), which
+run during elaboration and which the NTT engine's list excludes.
+``bnt_pkg.sv`` shows 14 of 239 lines, because most of its functions are
+elaboration constants that the NTT engine's list excludes.
+
+Uncovered code
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Code
+     - Reason
+   * - ``bnt_msm_ctrl.sv``
+     - the stop on a failure in ACC_DRAIN, REDUCE and COMBINE, and
+       RESULT held for a second cycle
+     - the abort bins of the same states are known misses, and the write
+       channel is idle whenever the result is offered
+   * - ``bnt_msm_queue.sv``
+     - the tail wrapping to 0 after a status write, the FETCH, START and
+       STATUS states held for a second cycle, and the default state
+     - ``ring_back_to_back`` wraps the ring but is not in the coverage
+       list, because it takes 224 s of processor time. The DMA takes a fetch, the controller takes a job and the
+       DMA takes a status write in the first cycle they are offered,
+       because nothing else is in flight then. The default arm is
+       unreachable.
+   * - ``bnt_msm_sched.sv``
+     - the negation of y = 0
+     - no point of a curve without points of order 2 has y = 0
 
 Performance and full-width runs
 -------------------------------
@@ -744,59 +1335,59 @@ cycles between the status write response and the end of ``STATUS.BUSY``.
      - Wall time
    * - ``perf_n4096``
      - pass, DONE
-     - 194,043
-     - 194,047
+     - 194,136
+     - 194,140
      - 134,583
      - 106,331
-     - 124,826
-     - 6,877
-     - 69.4%
-     - 85.2%
-     - 53 s
+     - 124,917
+     - 6,889
+     - 69.3%
+     - 85.1%
+     - 166 s
    * - ``perf_n2048_small_windows``
      - pass, DONE
-     - 152,189
-     - 152,192
+     - 152,188
+     - 152,191
      - 8,673
      - 8,537
-     - 146,948
-     - 6,178
+     - 146,943
+     - 6,170
      - 5.7%
      - 5.8%
-     - 39 s
+     - 137 s
    * - ``perf_4096_r``
      - pass, DONE
-     - 194,778
-     - 194,781
+     - 194,819
+     - 194,822
      - 134,597
      - 106,345
-     - 125,559
-     - 6,911
+     - 125,603
+     - 6,886
      - 69.1%
      - 84.7%
-     - 56 s
+     - 165 s
    * - ``perf_2p16_r``
      - pass, DONE
-     - 2,014,208
-     - 2,014,211
+     - 2,014,147
+     - 2,014,150
      - 1,729,439
      - 1,701,187
-     - 1,944,991
-     - 111,096
+     - 1,944,928
+     - 111,099
      - 85.9%
      - 87.5%
-     - 354 s
+     - 550 s
 
 Where the cycles go
 ~~~~~~~~~~~~~~~~~~~
 
-At N = 4,096, 69,221 cycles of ``perf_n4096`` (36% of the job) lie
+At N = 4,096, 69,223 cycles of ``perf_n4096`` (36% of the job) lie
 outside accumulation (``PERF_CYCLES`` - ``PERF_ACC_CYCLES``), and the
 28,252 additions of reduction and combination (``PERF_ADDS`` -
 ``PERF_ACC_ADDS``) issue in them. This agrees with the reducer's own
 figures in the MSM engine architecture (six passes of 6,309 cycles, a last
 pass of 5,225 and a combination of 25,669, which add up to 68,748), and it
-does not depend on N. Of the 124,826 accumulation cycles, 18,495 (15%)
+does not depend on N. Of the 124,917 accumulation cycles, 18,586 (15%)
 issue nothing. At this N, reduction and combination lose the most cycles,
 then accumulation.
 
@@ -809,11 +1400,11 @@ N = 2^16 the fixed cost of reduction and combination falls to a few
 percent of the job, and the idle accumulation cycles decide whether the
 target is met.
 
-``make test-msm-perf-2p16`` measures an adder utilization of 85.9% at
-N = 2^16, which meets the target of at least 85% by 0.9 points. The
-69,220 cycles outside accumulation are the same as at N = 4,096 and take
-3.4% of the job. The 243,804 accumulation cycles that issue nothing take
-12.1%, so at this N accumulation loses the most. At the loader's rate the
+``make test-msm-perf-2p16`` measures an adder utilization of 85.9%
+(85.86%) at N = 2^16, which meets the target of at least 85% by 0.9
+points. The 69,222 cycles outside accumulation are the same as at
+N = 4,096 and take 3.4% of the job. The 243,741 accumulation cycles that
+issue nothing take 12.1%, so at this N accumulation loses the most. At the loader's rate the
 last pass needs at least 246,000 cycles for its 2^16 points, against about
 130,000 accumulations, so about 115,000 or more of the idle cycles lie in
 that pass.
@@ -828,7 +1419,8 @@ Full-width runs
 ~~~~~~~~~~~~~~~
 
 ``make test-msm-top-384`` runs the cases of ``dv/msm/tests/cases/w384``
-on the default build at ``FIELD_W`` 384.
+on BLS12-381 at ``FIELD_W`` 384, each on the default build except
+``bls_ci_n2``.
 
 .. list-table::
    :header-rows: 1
@@ -854,6 +1446,9 @@ on the default build at ``FIELD_W`` 384.
    * - ``bls_read_error``
      - 40, 3
      - 100 and 20 cycles, none
+   * - ``bls_ci_n2``
+     - 2, with scalars whose digits are nonzero in all five windows
+     - 20 and 10 cycles, none
 
 The cases below ran on the RTL of this revision with ``make
 test-msm-top-384``, each passing every check. The counters cover every
@@ -875,62 +1470,75 @@ cases show no job cycles.
      - Wall time
    * - ``bls_n1``
      - pass, DONE
-     - 69,759
+     - 69,766
      - 28,278
      - 26
-     - 950
+     - 957
      - 0
      - 40.5%
      - 2.7%
-     - 132 s
+     - 293 s
    * - ``bls_n17``
      - pass, DONE
-     - 70,423
+     - 70,430
      - 28,638
      - 386
-     - 1,614
+     - 1,621
      - 8
      - 40.7%
-     - 23.9%
-     - 157 s
+     - 23.8%
+     - 327 s
    * - ``bls_negated_pairs``
      - pass, DONE
-     - 71,114
+     - 71,121
      - 28,668
      - 416
-     - 2,305
+     - 2,312
      - 210
      - 40.3%
      - 18.0%
-     - 168 s
+     - 259 s
    * - ``bls_n300``
      - pass, DONE
-     - 82,629
+     - 82,654
      - 36,035
      - 7,783
-     - 13,407
-     - 505
+     - 13,431
+     - 502
      - 43.6%
-     - 58.1%
-     - 170 s
+     - 58.0%
+     - 233 s
    * - ``bls_infinity``
      - pass, DONE twice
-     - 139,807
+     - 139,821
      - 56,920
      - 416
-     - 2,189
+     - 2,203
      - 9
      - 40.7%
-     - 19.0%
-     - 263 s
+     - 18.9%
+     - 571 s
 
-A job of one point takes 69,759 cycles at ``FIELD_W`` 384, close to the
-69,220 cycles outside accumulation of every job at ``FIELD_W`` 64, as the
-Performance section of the specification expects.
-``bls_read_error`` (73 checks, 162 s) and ``bls_non_canonical`` (158 s)
-passed as well and show no counters. All seven cases of the target passed,
-in two runs of the target with ``MSM_TOP_CASES`` naming three and four of
-them.
+A job of one point takes 69,766 cycles at ``FIELD_W`` 384, close to the
+69,222 cycles outside accumulation of every job at ``FIELD_W`` 64, as the
+Performance section of the specification expects. The wall times were
+taken on a heavily loaded machine.
+``bls_read_error`` (73 checks, 383 s) and ``bls_non_canonical`` (161 s)
+passed as well and show no counters. All seven cases of the target passed
+in one run of the target on two jobs (1,454 s of CPU time in the runs).
+
+``make test-msm-top-384-ci`` runs ``bls_ci_n2`` alone, the one full-width
+case in CI. It passed its 61 checks on the RTL of this revision, in 415 s
+of wall-clock time and 141 s of CPU on a shared machine with a load average
+of about 47. Its job takes 16,021 cycles (``PERF_CYCLES``, with 5,435
+additions). The figures below were taken on the RTL just before this
+revision, whose job took 16,019 cycles. The same target took 247 s and
+116 s of CPU there. Runs of the same build took about 57 s of CPU with a
+script that ends at once and about 108 s with one that idles for 5,000
+cycles without a job, so most of the case's time goes to compiling and
+starting the run, and a shorter job would save little. In one run of
+``make test-msm-top-384`` with both cases under the same load,
+``bls_ci_n2`` took 128 s of CPU and ``bls_n1`` on the default build 188 s.
 
 Layout and netlists
 -------------------

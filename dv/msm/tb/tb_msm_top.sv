@@ -264,6 +264,9 @@ module tb_msm_top #(
   bit guard_write[$];
   len_t write_lens[$];
   int unsigned write_beat = 0;
+  // AXI lets a write beat arrive before its address, so such beats wait here for their burst
+  strb_t early_strbs[$];
+  bit early_lasts[$];
   bit job_in_flight = 1'b0;
   int unsigned results_open = 0;
   localparam int REPORTED_TRAFFIC_ERRORS = 8;
@@ -274,13 +277,28 @@ module tb_msm_top #(
     if (traffic_errors++ < REPORTED_TRAFFIC_ERRORS) $display("tb: cycle %0d: %s", cycle, detail);
   endfunction
 
+  // a write beat against the oldest burst whose beats are not all seen
+  function automatic void check_write_beat(strb_t strb, bit last);
+    strb_t expect_strb = write_lens[0] == '0 ? MSM_STRB_STATUS : STRB_ALL;
+    if (strb != expect_strb)
+      traffic_error($sformatf("write beat %0d of a %0d-beat burst with strobes %h", write_beat,
+                              write_lens[0] + 1, strb));
+    if (last) begin
+      void'(write_lens.pop_front());
+      write_beat = 0;
+    end else begin
+      write_beat++;
+    end
+  endfunction
+
   always @(posedge clk) begin
     bit in_ring;
     bit status;
-    strb_t expect_strb;
     if (!rst_n) begin
       write_lens.delete();
       write_beat = 0;
+      early_strbs.delete();
+      early_lasts.delete();
       job_in_flight = 1'b0;
       results_open = 0;
     end else begin
@@ -324,21 +342,55 @@ module tb_msm_top #(
         end
         write_lens.push_back(axi_awlen);
         if (!status) results_open++;
+        while (early_strbs.size() > 0 && write_lens.size() > 0)
+          check_write_beat(early_strbs.pop_front(), early_lasts.pop_front());
       end
       if (axi_wvalid && axi_wready) begin
         if (write_lens.size() > 0) begin
-          expect_strb = write_lens[0] == '0 ? MSM_STRB_STATUS : STRB_ALL;
-          if (axi_wstrb != expect_strb)
-            traffic_error($sformatf("write beat %0d of a %0d-beat burst with strobes %h",
-                                    write_beat, write_lens[0] + 1, axi_wstrb));
-          if (axi_wlast) begin
-            void'(write_lens.pop_front());
-            write_beat = 0;
-          end else begin
-            write_beat++;
-          end
+          check_write_beat(axi_wstrb, axi_wlast);
+        end else begin
+          early_strbs.push_back(axi_wstrb);
+          early_lasts.push_back(axi_wlast);
         end
       end
+    end
+  end
+
+  // Read bursts since the last arclear, and the most data reads and distinct read IDs
+  // outstanding at once. A burst is open from its AR handshake to its RLAST beat.
+  localparam int READ_IDS = 1 << AXI_ID_W;
+  addr_t read_log_addr[$];
+  len_t read_log_len[$];
+  cycle_t read_log_cycle[$];
+  int unsigned reads_open = 0;
+  int unsigned reads_peak = 0;
+  int unsigned ids_peak = 0;
+  int unsigned id_open[READ_IDS];
+
+  always @(posedge clk) begin
+    int unsigned ids;
+    if (!rst_n) begin
+      reads_open = 0;
+      foreach (id_open[i]) id_open[i] = 0;
+    end else begin
+      if (axi_rvalid && axi_rready && axi_rlast && axi_rid != DESC_FETCH_ID &&
+          id_open[axi_rid] > 0) begin
+        id_open[axi_rid]--;
+        reads_open--;
+      end
+      if (axi_arvalid && axi_arready) begin
+        read_log_addr.push_back(axi_araddr);
+        read_log_len.push_back(axi_arlen);
+        read_log_cycle.push_back(cycle);
+        if (axi_arid != DESC_FETCH_ID) begin
+          id_open[axi_arid]++;
+          reads_open++;
+        end
+      end
+      ids = 0;
+      foreach (id_open[i]) if (id_open[i] > 0) ids++;
+      if (reads_open > reads_peak) reads_peak = reads_open;
+      if (ids > ids_peak) ids_peak = ids;
     end
   end
 
@@ -641,6 +693,30 @@ module tb_msm_top #(
                            {index, 13'h0, first.resp, first.write}, info, first.addr,
                            {addr_hi, addr_lo}));
   endtask
+
+  // read bursts in the log that touch the range
+  function automatic void check_read_count(addr_t lo, addr_t hi, longint unsigned low,
+                                           longint unsigned high);
+    int unsigned count = 0;
+    string cycles = "";
+    foreach (read_log_addr[i]) begin
+      if (u_mem.touches(read_log_addr[i], read_log_len[i], lo, hi)) begin
+        count++;
+        cycles = {cycles, $sformatf(" %0d", read_log_cycle[i])};
+      end
+    end
+    $display("show reads %h to %h: %0d bursts, at cycles%s", lo, hi, count, cycles);
+    if (64'(count) >= low && 64'(count) <= high) pass_check();
+    else fail_check($sformatf("arcount %h to %h expected %0d to %0d bursts seen %0d", lo, hi, low,
+                              high, count));
+  endfunction
+
+  function automatic void check_read_peak(longint unsigned min_ids);
+    $display("show read_peak %0d bursts, %0d distinct ids", reads_peak, ids_peak);
+    if (64'(ids_peak) >= min_ids) pass_check();
+    else fail_check($sformatf("readpeak: at most %0d read ids in use at once, %0d needed", ids_peak,
+                              min_ids));
+  endfunction
 
   // modular products for the projective comparison
   function automatic wide_t reduce(wide_t value);
@@ -1083,6 +1159,50 @@ module tb_msm_top #(
             parse_dec(tokens[2], number[1]);
         if (!ok) fail_check({"bad line: ", tokens_text(tokens)});
         else wait_status(int'(number[0]), number[1]);
+      end
+
+      "arclear": begin
+        if (tokens.size() != 1) fail_check({"bad line: ", tokens_text(tokens)});
+        else begin
+          read_log_addr.delete();
+          read_log_len.delete();
+          read_log_cycle.delete();
+          reads_peak = reads_open;
+          ids_peak = 0;
+        end
+      end
+
+      "arcount": begin
+        ok = tokens.size() == 5 && parse_hex(tokens[1], AXI_ADDR_W, hex[0]) &&
+            parse_hex(tokens[2], AXI_ADDR_W, hex[1]) && parse_dec(tokens[3], number[0]) &&
+            parse_dec(tokens[4], number[1]);
+        if (!ok) fail_check({"bad line: ", tokens_text(tokens)});
+        else check_read_count(addr_t'(hex[0]), addr_t'(hex[1]), number[0], number[1]);
+      end
+
+      "readpeak": begin
+        ok = tokens.size() == 2 && parse_dec(tokens[1], number[0]);
+        if (!ok) fail_check({"bad line: ", tokens_text(tokens)});
+        else check_read_peak(number[0]);
+      end
+
+      // whether a counter moves over a gap of cycles, to tell the phase of a job at the ports
+      "moving": begin
+        logic [APB_DATA_W-1:0] first;
+        ok = tokens.size() == 4 && parse_hex(tokens[1], APB_ADDR_W, hex[0]) &&
+            parse_hex(tokens[2], 1, hex[1]) && parse_dec(tokens[3], number[0]);
+        if (!ok) fail_check({"bad line: ", tokens_text(tokens)});
+        else begin
+          apb_read(APB_ADDR_W'(hex[0]), first);
+          repeat (int'(number[0])) @(posedge clk);
+          apb_read(APB_ADDR_W'(hex[0]), value);
+          $display("show moving %h %0d then %0d at cycle %0d", hex[0][APB_ADDR_W-1:0], first, value,
+                   cycle);
+          if ((value != first) == hex[1][0]) pass_check();
+          else
+            fail_check($sformatf("moving %h expected %s seen %0d then %0d", hex[0][APB_ADDR_W-1:0],
+                                 hex[1][0] ? "a change" : "no change", first, value));
+        end
       end
 
       "statcount": begin
