@@ -1606,9 +1606,16 @@ repairs hold once more after clock tree synthesis with a larger budget.
 Layout results
 ~~~~~~~~~~~~~~
 
-Each row is from one run of ``make pnr-BLOCK`` on the RTL of this
-revision, with ``PNR_CORES`` 2 or 3 on a machine shared with other runs
-(load average above 30), so the wall times are long. Slacks are after
+Each row is from one run of ``make pnr-BLOCK``, with ``PNR_CORES`` 2 or 3
+on a machine shared with other runs, at load averages from 6 to above 40,
+so the wall times vary by several times. Rows marked (p) were measured on the RTL before four
+changes of this revision, which touch the register block, the queue, the
+loader, the scheduler and the reducer: the reducer's sequencer split into three
+modules, the queue's descriptor address built from a 16-bit sum, the
+loader's release readiness registered a cycle ahead, and the register
+block's read data taken in the APB setup phase with the scheduler's retry
+flag registered. The rows without a mark were measured on the RTL of this
+revision. Slacks are after
 routing and extraction, setup at the WC corner and hold at the BC corner.
 Cells include the buffers of timing repair, the hold buffers among them.
 Each equivalence proof is one run of ``make equiv-BLOCK`` on the routed
@@ -1625,30 +1632,30 @@ netlist.
      - Router violations, unrouted nets
      - Layout wall time
      - Equivalence
-   * - ``bnt_msm_top``, reduced
+   * - ``bnt_msm_top``, reduced (p)
      - +261.0
      - +11.6
      - 554,703 (36 macros)
      - 252,558, 33.6%
      - 0, 0
      - 53.1 min
-     - TOP_EQUIV
+     - running when this was written, see the text below
    * - ``bnt_msm_csr``
-     - +476.7
-     - +15.9
-     - 6,005
-     - 1,243, 57.4%
+     - +963.5
+     - +14.5
+     - 5,698
+     - 1,255, 56.3%
      - 0, 0
-     - 4.8 min
-     - proved, 20 s
+     - 1.3 min
+     - proved, 6 s
    * - ``bnt_msm_queue``
-     - +496.5
-     - +18.4
-     - 3,793
-     - 2,197, 17.1%
+     - +743.1
+     - +19.4
+     - 4,146
+     - 2,344, 17.6%
      - 0, 0
-     - 2.8 min
-     - proved, 9 s
+     - 1.3 min
+     - proved, 2 s
    * - ``bnt_msm_ctrl``
      - +694.5
      - +21.6
@@ -1665,7 +1672,7 @@ netlist.
      - 0, 0
      - 9.2 min
      - proved, 58 s, unknown RTL values as don't care
-   * - ``bnt_msm_loader``
+   * - ``bnt_msm_loader`` (p)
      - +687.3
      - -17.1 (missed)
      - 41,309
@@ -1673,7 +1680,7 @@ netlist.
      - 0, 0
      - 11.9 min
      - proved, 207 s, unknown RTL values as don't care
-   * - ``bnt_msm_sched``
+   * - ``bnt_msm_sched`` (p)
      - +609.7
      - +17.8
      - 46,195
@@ -1697,7 +1704,7 @@ netlist.
      - 0, 0
      - 64.1 min
      - proved, 1,792 s
-   * - ``bnt_msm_reduce``
+   * - ``bnt_msm_reduce`` (p)
      - +687.9
      - +21.1
      - 101,691
@@ -1706,11 +1713,12 @@ netlist.
      - 14.1 min
      - proved, 25 s
 
-The reduced top level's synthesis gives 450,372 cells and a worst setup
-slack of -59.9 ps by ideal clocks, on one path from the queue's ring tail
-to its descriptor address register. Layout repairs it, and the routed
-block meets setup with +261.0 ps. The queue alone meets the clock in
-synthesis (+99.7 ps).
+On the RTL before this revision, the reduced top level's synthesis gave
+450,372 cells and a worst setup slack of -59.9 ps by ideal clocks, on one
+path from the queue's ring tail to its descriptor address register. Layout
+repaired it, and the routed block met setup with +261.0 ps. This
+revision builds that address from a 16-bit sum, and its reduced top level
+has not been laid out.
 
 Two blocks miss a target after two attempts each. The loader's hold
 repair, first by the flow alone and then to a margin of 20 ps with the
@@ -1762,18 +1770,21 @@ every later cycle in which one of them is unknown.
        first cycles after each reset, then jobs of 40 (equal scalars) and
        17 points, at the reduced top level's build
 
+Rows marked (p) ran on the RTL before this revision, as in the layout
+results above.
+
 .. list-table::
    :header-rows: 1
 
    * - Target
      - Netlist
      - Result
-   * - ``make gls-msm-synth``
+   * - ``make gls-msm-synth`` (p)
      - synthesized, 450,372 cells
      - passed, 168 checks, among them the three exits from reset with
        every control output known, 221 s of wall time and 63 s of CPU in
        the simulator
-   * - ``make gls-msm``
+   * - ``make gls-msm`` (p)
      - routed, 554,703 cells
      - passed, 168 checks, the three exits from reset among them, 30 s of
        wall time and 54 s of CPU in the simulator
