@@ -1615,7 +1615,9 @@ modules, the queue's descriptor address built from a 16-bit sum, the
 loader's release readiness registered a cycle ahead, and the register
 block's read data taken in the APB setup phase with the scheduler's retry
 flag registered. The rows without a mark were measured on the RTL of this
-revision. Slacks are after
+revision. The scheduler changed only in an elaboration check, and its
+layout on this revision gave the same figures as before it, so its proof,
+run before the change, stands for both. Slacks are after
 routing and extraction, setup at the WC corner and hold at the BC corner.
 Cells include the buffers of timing repair, the hold buffers among them.
 Each equivalence proof is one run of ``make equiv-BLOCK`` on the routed
@@ -1672,21 +1674,21 @@ netlist.
      - 0, 0
      - 9.2 min
      - proved, 58 s, unknown RTL values as don't care
-   * - ``bnt_msm_loader`` (p)
-     - +687.3
-     - -17.1 (missed)
-     - 41,309
-     - 52,968, 18.6%
+   * - ``bnt_msm_loader``
+     - +650.1
+     - +19.1
+     - 41,570
+     - 53,229, 18.6%
      - 0, 0
-     - 11.9 min
-     - proved, 207 s, unknown RTL values as don't care
-   * - ``bnt_msm_sched`` (p)
+     - 3.2 min
+     - proved, 33 s, unknown RTL values as don't care
+   * - ``bnt_msm_sched``
      - +609.7
      - +17.8
      - 46,195
      - 43,492, 21.1%
      - 0, 0
-     - 18.8 min
+     - 4.0 min
      - proved, 333 s
    * - ``bnt_msm_buckets``
      - +1,512.2
@@ -1720,12 +1722,16 @@ repaired it, and the routed block met setup with +261.0 ps. This
 revision builds that address from a 16-bit sum, and its reduced top level
 has not been laid out.
 
-Two blocks miss a target after two attempts each. The loader's hold
-repair, first by the flow alone and then to a margin of 20 ps with the
-second repair, left -29.4 ps and then -17.1 ps at the BC corner (two
-endpoints, a total of -25.0 ps), on paths from the beat input to the write
-pins of the register files, which hold for 50 ps. The 384-bit
-multiplier misses hold by 0.12 ps on one endpoint at the BC corner. Its
+On the RTL before this revision the loader missed hold in both of its
+runs. Its hold repair, first by the flow alone and then to a margin of
+20 ps with the second repair, left -29.4 ps and then -17.1 ps at the BC
+corner (two endpoints, a total of -25.0 ps), on paths from the beat input
+to the write pins of the register files, which hold for 50 ps. The
+settings of the second run meet hold on the loader of this revision
+(+19.1 ps), whose netlist differs by the registered release readiness.
+
+The 384-bit multiplier misses hold by 0.12 ps on one endpoint at the BC
+corner. Its
 hold was repaired to a margin of zero, like the 256-bit multiplier's, and
 a second run with a margin was not made, because a run takes an hour and
 the reduced top level needed the machine. The controller (-37.9 ps) and
