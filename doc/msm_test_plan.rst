@@ -1641,7 +1641,7 @@ netlist.
      - 252,558, 33.6%
      - 0, 0
      - 53.1 min
-     - running when this was written, see the text below
+     - proved, 437 s, unknown RTL values as don't care
    * - ``bnt_msm_csr``
      - +963.5
      - +14.5
@@ -1745,8 +1745,8 @@ an ideal clock, so every input path into a register must be delayed by
 about the clock tree's insertion delay. In the top level these paths come
 from registers on the same clock tree.
 
-The proofs of the controller, the DMA and the loader take unknown RTL
-values as don't care. In the loader one source is the three-entry output
+The proofs of the reduced top level, the controller, the DMA and the
+loader take unknown RTL values as don't care. In the loader one source is the three-entry output
 FIFO, whose read of a fourth entry gives x in the RTL, and the others were
 not traced.
 
