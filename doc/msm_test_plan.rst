@@ -1706,14 +1706,14 @@ netlist.
      - 0, 0
      - 64.1 min
      - proved, 1,792 s
-   * - ``bnt_msm_reduce`` (p)
-     - +687.9
-     - +21.1
-     - 101,691
-     - 104,155, 26.8%
+   * - ``bnt_msm_reduce``
+     - +548.5
+     - +20.1
+     - 103,595
+     - 104,155, 27.1%
      - 0, 0
-     - 14.1 min
-     - proved, 25 s
+     - 6.7 min
+     - proved, 15 s
 
 On the RTL before this revision, the reduced top level's synthesis gave
 450,372 cells and a worst setup slack of -59.9 ps by ideal clocks, on one
@@ -1739,8 +1739,8 @@ the bucket RAM (-76.8 ps) missed hold in their first runs, with the flow's
 hold repair alone, and met it with the second repair.
 
 The hold buffers make up most of the cells of the units with registered
-inputs: the reducer has 20,695 cells in synthesis and 101,691 after
-layout, and the DMA 17,074 and 37,395. Their input delays are timed from
+inputs: the reducer had 20,695 cells in synthesis and 101,691 after
+layout on the RTL before this revision, and the DMA 17,074 and 37,395. Their input delays are timed from
 an ideal clock, so every input path into a register must be delayed by
 about the clock tree's insertion delay. In the top level these paths come
 from registers on the same clock tree.
