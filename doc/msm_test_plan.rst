@@ -1720,7 +1720,8 @@ On the RTL before this revision, the reduced top level's synthesis gave
 path from the queue's ring tail to its descriptor address register. Layout
 repaired it, and the routed block met setup with +261.0 ps. This
 revision builds that address from a 16-bit sum, and its reduced top level
-has not been laid out.
+synthesizes to 450,980 cells with a worst setup slack of +34.5 ps
+(``make synth-msm-reduced``), but has not been laid out.
 
 On the RTL before this revision the loader missed hold in both of its
 runs. Its hold repair, first by the flow alone and then to a margin of
@@ -1785,11 +1786,12 @@ results above.
    * - Target
      - Netlist
      - Result
-   * - ``make gls-msm-synth`` (p)
-     - synthesized, 450,372 cells
+   * - ``make gls-msm-synth``
+     - synthesized, 450,980 cells
      - passed, 168 checks, among them the three exits from reset with
-       every control output known, 221 s of wall time and 63 s of CPU in
-       the simulator
+       every control output known, 26 s of wall time and 50 s of CPU in
+       the simulator (on the RTL before this revision, 450,372 cells,
+       passed with the same 168 checks)
    * - ``make gls-msm`` (p)
      - routed, 554,703 cells
      - passed, 168 checks, the three exits from reset among them, 30 s of
