@@ -1238,8 +1238,11 @@ bin is hit when its condition holds in a cycle outside reset.
        result_wait, stop, report
      - the job's abort rises while the controller is in that state (idle
        when the queue holds the job before the controller takes it)
-     - ``abort_fetch``, ``abort_before`` and ``abort_result_write``, and
-       the known misses below
+     - ``abort_fetch``, ``abort_before``, ``abort_result_write``,
+       ``abort_between_passes_drain`` (acc_drain),
+       ``abort_between_passes_reduction`` (reduce),
+       ``abort_last_pass_combination`` (combine) and ``abort_status_write``,
+       and the known misses below
    * - ``axi_error``
      - descriptor, scalars, points, result, status
      - an error response arrives on a read or write of that kind
@@ -1262,13 +1265,9 @@ Known misses
 with its reason and the case that would hit it. A listed bin that stays at
 zero does not fail the run.
 
-- ``abort``: pass_start, acc_drain, reduce, combine, result, stop and
-  report. The narrow cases abort during the descriptor fetch, during
-  accumulation and during the result write only. ``abort_after_accumulation``
-  aborts 3,000 cycles after the last point read of the last pass, in its
-  reduction or in the combination, but on the default windows, whose build
-  the coverage run leaves out. PASS_START, RESULT and REPORT last one cycle, so
-  only an abort timed to that cycle can hit them.
+- ``abort``: pass_start, result, stop and report. PASS_START, RESULT and
+  REPORT last one cycle, so only an abort timed to that cycle can hit them.
+  No case aborts a job that has already failed and is draining (STOP).
 - ``reduce_pick``: lowest_over_turn. The fixed order of the reducer benches
   (``reduce-c6k2s8f`` and ``reduce-c10k4s16f``) never chose a chain below
   the round-robin turn while the chain of the turn requested, so in these
@@ -1277,15 +1276,12 @@ zero does not fail the run.
 Results
 ~~~~~~~
 
-The figures below were measured by ``make coverage-msm COVERAGE_JOBS=2``
-on the RTL of this revision, with the case and bench lists of
-``dv/msm/coverage/coverage.mk`` (10 cases and 5 benches, all passing), on
-a machine shared with other work (a load average of 30 to 50 on 8 cores).
-The run reused the top-level build of the run before it, which had taken
-433 s of processor time (797 s of wall-clock time), and itself took 449 s
-of wall-clock time and 836 s of processor time (812 s user, 24 s system),
-590 s of it in the cases. With the build, that is 1,269 s of processor
-time, or about 11 minutes on two idle cores, which was not measured.
+The figures below were measured by ``make coverage-msm
+MSM_COVERAGE_JOBS=3`` on the RTL of this revision, with the case and bench
+lists of ``dv/msm/coverage/coverage.mk`` (14 cases and 5 benches, all
+passing). The top-level build took 438 s of processor time (296 s of
+wall-clock time), and the cases 783 s of processor time, the longest
+``queue_error_status`` at 121 s.
 Files with no points are omitted. The shared files are not in the totals.
 
 .. list-table::
@@ -1298,17 +1294,17 @@ Files with no points are omitted. The shared files are not in the totals.
      - 13/13
      - 12/12
    * - ``bnt_msm_csr.sv``
-     - 139/139
-     - 72/72
+     - 148/148
+     - 75/75
    * - ``bnt_msm_ctrl.sv``
-     - 80/83
-     - 54/58
+     - 83/83
+     - 57/58
    * - ``bnt_msm_dma.sv``
      - 121/121
      - 58/58
    * - ``bnt_msm_loader.sv``
-     - 175/175
-     - 71/71
+     - 178/178
+     - 75/75
    * - ``bnt_msm_padd_linear.sv``
      - 45/45
      - 8/8
@@ -1316,7 +1312,7 @@ Files with no points are omitted. The shared files are not in the totals.
      - 6/6
      - 2/2
    * - ``bnt_msm_queue.sv``
-     - 59/61
+     - 61/63
      - 42/47
    * - ``bnt_msm_recoder.sv``
      - 51/51
@@ -1325,8 +1321,14 @@ Files with no points are omitted. The shared files are not in the totals.
      - 31/31
      - 21/21
    * - ``bnt_msm_reduce_chains.sv``
-     - 343/343
-     - 74/74
+     - 108/108
+     - 34/34
+   * - ``bnt_msm_reduce_first.sv``
+     - 100/100
+     - 28/28
+   * - ``bnt_msm_reduce_second.sv``
+     - 172/172
+     - 32/32
    * - ``bnt_msm_sched.sv``
      - 62/63
      - 38/39
@@ -1334,8 +1336,8 @@ Files with no points are omitted. The shared files are not in the totals.
      - 6/6
      - 12/12
    * - total
-     - 1131/1137 (99.5%)
-     - 487/497 (98.0%)
+     - 1185/1188 (99.7%)
+     - 517/524 (98.7%)
 
 Every cover point bin was hit except the known misses above. The report
 also shows the shared files. The FIFO, the RAM wrapper, the performance
@@ -1355,10 +1357,8 @@ Uncovered code
      - Code
      - Reason
    * - ``bnt_msm_ctrl.sv``
-     - the stop on a failure in ACC_DRAIN, REDUCE and COMBINE, and
-       RESULT held for a second cycle
-     - the abort bins of the same states are known misses, and the write
-       channel is idle whenever the result is offered
+     - RESULT held for a second cycle
+     - the write channel is idle whenever the result is offered
    * - ``bnt_msm_queue.sv``
      - the tail wrapping to 0 after a status write, the FETCH, START and
        STATUS states held for a second cycle, and the default state

@@ -11,7 +11,8 @@ MSM_COVERAGE_JOBS ?= $(COVERAGE_JOBS)
 # reducer and scheduler benches.
 MSM_COVERAGE_CASES ?= bad_desc_opcode abort_before abort_fetch abort_result_write interrupt \
   noncanon_outside_bits read_error_points_slverr write_error_result queue_error_status \
-  points_negated_pairs
+  points_negated_pairs abort_between_passes_drain abort_between_passes_reduction \
+  abort_last_pass_combination abort_status_write
 
 MSM_COVERAGE_VLT_BUILD = $(MSM_TOP_VLT_BUILD) $(COVERAGE_FLAGS) $(COVERAGE_CFLAGS) \
   -j $(COVERAGE_BUILD_JOBS) dv/msm/tb/bnt_msm_cover.sv

@@ -333,7 +333,7 @@ bind bnt_msm_sched bnt_msm_sched_cover u_cover (
     .i_stream_busy(stream_busy)
 );
 
-bind bnt_msm_reduce_chains bnt_msm_reduce_cover #(
+bind bnt_msm_reduce_first bnt_msm_reduce_cover #(
     .CHAINS (CHAINS),
     .CHAIN_W(CHAIN_W)
 ) u_cover (
