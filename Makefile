@@ -84,15 +84,16 @@ REQUIRED_TOOLS := $(SIM_TOOL) $(SYNTH_TOOL) $(VERILATOR) $(SLANG) $(VERIBLE_FORM
 
 all: lint elab test
 
-# What CI runs. Every step starts at once, and the three that run pools of their own take
-# half of the cores each for the top-level cases and the mutants and a quarter for coverage,
-# so the pool that finishes last still has workers for the cores the others leave idle.
+# What CI runs. Every step starts at once, and the top-level cases, the mutants and each
+# engine's coverage run pools of half of the cores each, so the pool that finishes last still
+# has workers for the cores the others leave idle. The NTT engine's coverage, with its thirteen
+# builds, finished last on a quarter of the cores.
 # Each pool starts its longest runs first. Make hands out its job slots in the order of the
 # goals, so the pools and the longest single steps come first, ahead of the many short ones.
 TOP_JOBS ?= $(JOBS)
 MUTANT_JOBS ?= $(JOBS)
 CHECK_SPLIT = TOP_JOBS=$(shell echo $$(( ($(JOBS) + 1) / 2 ))) \
-  COVERAGE_JOBS=$(shell echo $$(( ($(JOBS) + 3) / 4 ))) \
+  COVERAGE_JOBS=$(shell echo $$(( ($(JOBS) + 1) / 2 ))) \
   MUTANT_JOBS=$(shell echo $$(( ($(JOBS) + 1) / 2 )))
 CHECK_FIRST = mutants coverage test-top $(MSM_TOP_TESTS) lint-msm-padd-steps lint-msm-padd-64 \
   lint-msm-narrow test-model formal

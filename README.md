@@ -178,9 +178,9 @@ make check
 
 This is the command that CI runs (`.ci/run`, which also installs the
 Python packages it needs). It starts `lint`, `elab`, `test`, `formal`,
-`formal-sim`, `coverage` and `mutants` at once. Each top-level target and
-the mutant runs take half of the cores (`TOP_JOBS`, `MUTANT_JOBS`) and each
-engine's coverage a quarter (`COVERAGE_JOBS`). The pools and the longest
+`formal-sim`, `coverage` and `mutants` at once. Each top-level target,
+the mutant runs and each engine's coverage take pools of half of the cores
+(`TOP_JOBS`, `MUTANT_JOBS`, `COVERAGE_JOBS`). The pools and the longest
 steps are started first, and each pool starts its longest runs first. The
 tools behind each target, with their versions, are listed in
 [tools/README.rst](tools/README.rst).
