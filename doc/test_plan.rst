@@ -1043,8 +1043,8 @@ lints, the Verilator lint of the narrow MSM top level, the model
 self-checks and the proofs. The many short lints, unit benches and proof
 simulations fill the remaining slots. The three pools take their workers
 beside the job slots, half of the cores each for the top-level cases
-(``TOP_JOBS``, for each top-level target) and the mutants (``MUTANT_JOBS``) and
-a quarter for coverage (``COVERAGE_JOBS``). The machine is therefore
+(``TOP_JOBS``, for each top-level target), the mutants (``MUTANT_JOBS``) and
+each engine's coverage (``COVERAGE_JOBS``). The machine is therefore
 oversubscribed at the start, which costs little in throughput, and the
 pool that finishes last still has workers once the others have ended.
 
@@ -1137,8 +1137,16 @@ expected to end long before the pools.
 
 The coverage builds, ``make formal``, ``make formal-sim`` and the whole
 ``make mutants`` were not measured step by step here. Their last figures
-are given in their own sections. ``make check`` itself was not run with
-these changes, so the time of ``.ci/run`` after them is not known.
+are given in their own sections.
+
+``.ci/run`` in a clean clone with an empty ``HOME`` on an otherwise idle
+8-core machine passed in 32 min 48 s with coverage on a quarter of the
+cores, and in 32 min 43 s with each engine's coverage on half of them, so
+it misses the half hour. In both runs the NTT engine's coverage ended last,
+its thirteen builds started only as its pool's workers freed up. The runs
+took 2,661 s of processor time for the NTT top-level cases, 1,215 s for
+the MSM top-level cases, 126 s for the full-width MSM case, and 2,805 s
+(1,395 s of wall-clock time) for the deliberate test bugs.
 
 Long runs
 ---------

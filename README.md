@@ -350,11 +350,11 @@ in setup slack. The test plan lists each change with its run's wall time.
 | gate-level cases, routed reduced top level, from X | 4 passed, 0 failed | all pass | `make gls` |
 | gate-level cases, synthesized reduced top level, from X | 4 passed, 0 failed | all pass | `make gls-synth` |
 | line and branch coverage of the NTT engine's RTL | 99.4% lines (2,574 of 2,590), 98.7% branches (1,102 of 1,116) | at least 90% | `make coverage` (`coverage-ntt`) |
-| top-level cases | 147 passed, 0 failed in `make test`; 7 passed, 0 failed in `make test-release` | all pass | `make test`, `make test-release` |
+| top-level cases | 148 passed, 0 failed in `make test`; 7 passed, 0 failed in `make test-release` | all pass | `make test`, `make test-release` |
 | deliberate test bugs of the NTT engine (90 rows of `mutants/table.csv`, rows 3, 71 and 98 having left with their lines as `mutants/left.csv` records, and 1 of `mutants/directed.csv`) | 82 killed (the directed row among them), 5 proved equivalent, 2 survived and waived, 2 unresolved and listed in `mutants/unresolved.csv` (rows 62 and 64, whose proofs are not decided) | every row killed or proved equivalent, at most two waived | `make mutants` |
 | proofs of both engines | 25 passed: 17 unbounded (the FIFO at depths 3, 4 and 16, six parts of the multiplier, the MSM scheduler at retry queues of 3, 4 and 8, the MSM reducer at four builds, the MSM loader's release order), 7 bounded at depths 8 to 36 (the MSM loader's lowest offender at 16), and a cover search for the reach of that bounded proof | every proof passes | `make formal` |
 | sequencer proof in slot order (`seq.owners`) | passed, bounded at depth 20, 203 s | passes | `make formal-long` |
-| time of `.ci/run` in a clean clone with an empty `HOME`, 8 cores | 36 min 49 s, with a Verilator build and simulator runs beside it, passed | about half an hour | `.ci/run` |
+| time of `.ci/run` in a clean clone with an empty `HOME`, 8 cores, both engines | 32 min 43 s, passed (32 min 48 s in the run before, with coverage on a quarter of the cores) | about half an hour | `.ci/run` |
 
 The MSM engine's figures below were measured on the RTL of this tree,
 except the rows marked (t). Those were measured on an earlier RTL of this
@@ -476,13 +476,13 @@ long runs with their wall times in the test plan as well.
   row 104 is caught only by the width check of the scheduler's lint.
 - CI aims at half an hour, because it runs coverage, the proofs and the
   deliberate test bugs beside lint, the tests and the design rule check.
-  `.ci/run` took 36 min 49 s in a clean clone on 8 cores with both
-  engines, while a Verilator build and simulator runs shared the machine,
-  so it misses that aim. Before the MSM engine joined it took 18 to 23
-  minutes. Its longest parts are the model's self-checks, the coverage
-  builds under Verilator, the three-pass cases at `LOG_ONCHIP` 10, the
-  MSM engine's 59 top-level cases (about 1,200 s of processor time) and the
-  Verilator lint of its point adder (about 7 minutes).
+  `.ci/run` passed in 32 min 48 s and, with each engine's coverage given
+  half of the cores, in 32 min 43 s, in a clean clone on an otherwise idle
+  8-core machine, so it misses that aim by about three minutes. The last
+  step to end is the NTT engine's coverage, whose thirteen Verilator
+  builds start only as its pool's workers free up. About 9,000 s of
+  processor time go into the top-level cases of both engines (2,661 s and
+  1,215 s), the deliberate test bugs (2,805 s) and the coverage runs.
 - The MSM engine's full-width top level misses 320 MHz in synthesis
   (`make synth-msm`): worst setup slack -190.8 ps, total negative slack
   -37,965.9 ps, on 320 endpoints, all in the reducer's rotating pick of
