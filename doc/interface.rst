@@ -458,9 +458,17 @@ queued by comparing its fetch index with ``RING_HEAD``.
 
 While ``CTRL.ENABLE`` is 1, the block fetches the descriptor at its fetch
 index whenever the ring is not empty at that index and fewer than three
-jobs are in flight. A job is in flight from its descriptor fetch until its
-status write has completed. Clearing ``CTRL.ENABLE`` stops further fetches,
-and the jobs in flight complete normally.
+jobs are in flight. A job is in flight from the first cycle in which its
+descriptor fetch is on the read address channel (``o_axi_arvalid`` high
+with ARID 31) until its status write has completed, and ``STATUS.JOBS``
+and ``STATUS.BUSY`` count it over exactly that time.
+
+Clearing ``CTRL.ENABLE`` stops further fetches, and the jobs in flight
+complete normally. A descriptor fetch can still appear on the read
+address channel in the cycle after the APB access that clears
+``CTRL.ENABLE`` or writes ``CTRL.ABORT``, and never later. Such a job is
+in flight, and after an abort it may end as ABORTED. Every later job stays
+queued and runs normally when software sets ``CTRL.ENABLE`` again.
 
 Descriptor format
 -----------------
@@ -693,21 +701,33 @@ would have had or with ABORTED, and its status is written in ring order. A job
 that ends as ABORTED may have written any part of its destination. The
 next job starts when software sets ``CTRL.ENABLE`` again.
 
-A descriptor fetch that returns SLVERR or DECERR is a queue error. The
-block stops fetching, the jobs fetched before it complete normally, and
-``RING_TAIL`` stops at the failing descriptor.
-
-A status write that returns SLVERR or DECERR is also a queue error. The
-block writes no further status words, finishes the work of the jobs in
-flight without reporting them, and leaves ``RING_TAIL`` at the job whose
-status write failed.
-
 On a queue error the block clears ``CTRL.ENABLE``, sets
 ``STATUS.QUEUE_ERROR`` and ``IRQ_STATUS.QUEUE_ERROR``, and records the
 channel, the response, the ring index and the burst address in
-``QERR_INFO`` and ``QERR_ADDR``. When software sets ``CTRL.ENABLE`` again
-the block fetches from ``RING_TAIL``, so the jobs whose status was not
-written run again.
+``QERR_INFO`` and ``QERR_ADDR``.
+
+A descriptor fetch that returns SLVERR or DECERR is a queue error. The
+block stops fetching, the jobs fetched before it complete normally, and
+``RING_TAIL`` stops at the failing descriptor. When software sets
+``CTRL.ENABLE`` again the block fetches from ``RING_TAIL``. If
+``CTRL.ENABLE`` is set again while jobs fetched before the failing
+descriptor are in flight, fetching resumes at ``RING_TAIL`` once they
+have completed.
+
+A status write that returns SLVERR or DECERR is also a queue error. The
+job keeps its outcome, and the block writes no further status words. The
+other jobs in flight finish their work and keep their outcomes as well.
+All of these jobs stay in flight, so ``STATUS.BUSY`` and ``STATUS.JOBS``
+keep counting them, ``RING_TAIL`` stays at the job whose status write
+failed, and none of them sets ``IRQ_STATUS.JOB_DONE`` or
+``IRQ_STATUS.JOB_ERROR`` yet. When software sets ``CTRL.ENABLE`` again the
+block writes the kept status words in ring order, starting with the one
+that failed, and each job then completes like any other, with its
+interrupt bit, ``RING_TAIL``, ``LAST_STATUS`` and ``PERF_JOBS``. The block
+fetches the next descriptor only after the last kept status word has been
+written. No job runs twice. While status words are kept the ring
+registers cannot be written, because ``STATUS.BUSY`` is set, so only a
+reset discards them.
 
 Interrupt
 ---------

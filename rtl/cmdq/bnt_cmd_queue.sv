@@ -128,6 +128,7 @@ module bnt_cmd_queue
   logic                         fetch_sent_r;
   logic                         fetch_stop_r;
   logic                         report_stop_r;
+  logic                         report_armed_r;
   logic                         swr_pending_r;
   logic                         swr_wait_r;
   logic        [AXI_ADDR_W-1:0] swr_addr_r;
@@ -135,10 +136,12 @@ module bnt_cmd_queue
 
   logic                         fetch_go;
   logic                         fetch_fire;
+  logic                         fetch_withdraw;
+  logic                         fetch_pending;
   logic                         job_fire;
   logic                         hold_finish;
   logic                         swr_start;
-  logic                         swr_drop;
+  logic                         swr_resume;
   logic                         swr_ok;
   logic                         swr_fail;
   logic                         retire;
@@ -186,13 +189,21 @@ module bnt_cmd_queue
   assign fetch_go = i_enable && !fetch_stop_r && hold_r == HOLD_EMPTY && in_flight_r < 3'(JOBS_IN_FLIGHT)
       && i_ring_size != 0 && fetch_index_r != i_ring_head;
   assign fetch_fire = o_dfetch_valid && i_dfetch_ready;
+  assign fetch_pending = hold_r == HOLD_FETCH && !fetch_sent_r;
+
+  // A fetch that the read DMA has not taken yet is withdrawn once the queue is disabled, because
+  // the read address channel can stay busy for any number of cycles after the decision.
+  assign fetch_withdraw = fetch_pending && !i_enable;
   assign desc_fail = i_desc_valid && i_desc_last && (i_desc_resp != AXI_RESP_OKAY || hold_resp_r != AXI_RESP_OKAY);
 
   always_comb begin
     hold_nxt = hold_r;
     case (hold_r)
       HOLD_EMPTY: if (fetch_go) hold_nxt = HOLD_FETCH;
-      HOLD_FETCH: if (i_desc_valid && i_desc_last) hold_nxt = desc_fail ? HOLD_EMPTY : HOLD_BEATS;
+      HOLD_FETCH: begin
+        if (fetch_withdraw) hold_nxt = HOLD_EMPTY;
+        else if (i_desc_valid && i_desc_last) hold_nxt = desc_fail ? HOLD_EMPTY : HOLD_BEATS;
+      end
       HOLD_BEATS: hold_nxt = HOLD_CHECK;
       HOLD_CHECK: hold_nxt = HOLD_READY;
       HOLD_READY: if (hold_finish || job_fire) hold_nxt = HOLD_EMPTY;
@@ -200,7 +211,7 @@ module bnt_cmd_queue
     endcase
   end
 
-  assign o_dfetch_valid = hold_r == HOLD_FETCH && !fetch_sent_r;
+  assign o_dfetch_valid = fetch_pending && i_enable;
   assign o_dfetch_addr  = hold_addr_r;
 
   always_ff @(posedge i_clk) begin
@@ -332,10 +343,13 @@ module bnt_cmd_queue
   // status write in ring order, one at a time
   assign swr_start = !swr_pending_r && !swr_wait_r && !report_stop_r && in_flight_r != 0 &&
       entry_state_r[tail_seq_r] == ENTRY_DONE;
-  assign swr_drop = report_stop_r && in_flight_r != 0 && entry_state_r[tail_seq_r] == ENTRY_DONE;
   assign swr_ok = i_swr_done_valid && i_swr_done_resp == AXI_RESP_OKAY;
   assign swr_fail = i_swr_done_valid && i_swr_done_resp != AXI_RESP_OKAY;
-  assign retire = swr_ok || swr_fail || swr_drop;
+  assign retire = swr_ok;
+
+  // After a failed status write every job keeps its outcome until the queue has been disabled
+  // and enabled again, and the failed status word is then written first. A job is never run twice.
+  assign swr_resume = report_armed_r && i_enable;
   assign o_swr_valid = swr_pending_r;
   assign o_swr_addr = swr_addr_r;
   assign o_swr_data = swr_data_r;
@@ -373,7 +387,7 @@ module bnt_cmd_queue
         entry_state_r[fetch_seq_r] <= ENTRY_QUEUED;
         fetch_seq_r <= fetch_seq_r + 1'b1;
       end
-      if (hold_r == HOLD_FETCH && desc_fail) begin
+      if ((hold_r == HOLD_FETCH && desc_fail) || fetch_withdraw) begin
         entry_state_r[hold_seq_r] <= ENTRY_FREE;
         fetch_seq_r <= hold_seq_r;
       end
@@ -384,8 +398,9 @@ module bnt_cmd_queue
         entry_state_r[tail_seq_r] <= ENTRY_FREE;
         tail_seq_r <= tail_seq_r + 1'b1;
       end
-      in_flight_r <= in_flight_r + 3'(hold_r == HOLD_EMPTY && fetch_go)
-          - 3'(hold_r == HOLD_FETCH && desc_fail) - 3'(retire);
+      // a job counts from the cycle after the read DMA takes its fetch
+      in_flight_r <= in_flight_r + 3'(fetch_fire) - 3'(hold_r == HOLD_FETCH && desc_fail) -
+          3'(retire);
     end
   end
 
@@ -413,24 +428,34 @@ module bnt_cmd_queue
       tail_r <= '0;
       fetch_stop_r <= 1'b0;
       report_stop_r <= 1'b0;
+      report_armed_r <= 1'b0;
     end else if (i_ring_reset) begin
       fetch_index_r <= '0;
       tail_r <= '0;
       fetch_stop_r <= 1'b0;
       report_stop_r <= 1'b0;
+      report_armed_r <= 1'b0;
     end else begin
       if (hold_r == HOLD_EMPTY && fetch_go) fetch_index_r <= fetch_index_next;
+      if (fetch_withdraw) fetch_index_r <= hold_index_r;
       if (swr_ok) tail_r <= tail_next;
       if (hold_r == HOLD_FETCH && desc_fail) fetch_stop_r <= 1'b1;
+
+      // held status words wait for the enable to fall and rise again
       if (swr_fail) begin
         fetch_stop_r  <= 1'b1;
         report_stop_r <= 1'b1;
       end
-      // restart from the tail once every job in flight has drained
-      if ((fetch_stop_r || report_stop_r) && in_flight_r == 0 && hold_r == HOLD_EMPTY) begin
+      if (report_stop_r && !i_enable) report_armed_r <= 1'b1;
+      if (swr_resume) begin
+        report_stop_r  <= 1'b0;
+        report_armed_r <= 1'b0;
+      end
+
+      // fetch again from the tail once every job in flight has written its status
+      if (fetch_stop_r && in_flight_r == 0 && hold_r == HOLD_EMPTY) begin
         fetch_index_r <= tail_r;
         fetch_stop_r  <= 1'b0;
-        report_stop_r <= 1'b0;
       end
     end
   end
@@ -505,13 +530,21 @@ module bnt_cmd_queue
 
   a_swr_from_tail :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      swr_start |-> tail_seq_r == fetch_seq_r - SEQ_W'(in_flight_r));
+      swr_start |-> tail_seq_r == fetch_seq_r - SEQ_W'(in_flight_r) - SEQ_W'(fetch_pending));
 
+  a_no_status_while_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      report_stop_r |-> !swr_start && in_flight_r != 0);
+
+  a_no_fetch_disabled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dfetch_valid |-> i_enable);
+
+  // a fetch not taken is held until the queue is disabled
   a_dfetch_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_dfetch_valid && !i_dfetch_ready |=> o_dfetch_valid && $stable(
+      o_dfetch_valid && !i_dfetch_ready |=> !i_enable || (o_dfetch_valid && $stable(
       o_dfetch_addr
-  ));
+  )));
 
   // an abort withdraws the offered job, which then ends as aborted
   a_job_stable :
