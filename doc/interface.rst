@@ -223,7 +223,8 @@ APB slave
 ---------
 
 The slave follows the APB protocol with no wait states. Outside reset
-``o_pready`` is high, so every access completes in its access phase.
+``o_pready`` is high, so every access completes in its access phase. A
+read returns the register's value in its access phase.
 Reads of write-only bits and of reserved bits return zero, and writes to
 read-only registers or reserved bits are ignored. An access to an offset
 that is not in the table completes with ``o_pslverr`` high, reads zero and
@@ -743,8 +744,10 @@ together with ``RING_TAIL``.
 Memory traffic
 --------------
 
-Every burst is INCR with a size of 64 bytes and 1 to 16 beats, and never
-crosses a 4 KiB boundary. Data reads use ARID 0 to 30, descriptor fetches
+Every burst is INCR with a size of 64 bytes and 1 to 16 beats, starts at
+a 64-byte aligned address and never crosses a 4 KiB boundary. The block
+reads only the sources and descriptors of its jobs and the destinations of
+four-step jobs, and writes only their destinations and the status words. Data reads use ARID 0 to 30, descriptor fetches
 use ARID 31 as one two-beat burst, and at most 32 read bursts are
 outstanding. Read data of different IDs may return in any order and
 interleaved, and the block accepts them so. Write IDs carry no meaning,
@@ -809,9 +812,11 @@ Lane utilization of a job is ``PERF_LANE_OPS`` divided by ``LANES`` times
 the cycles from the job's descriptor fetch to its status write, measured
 with the job alone in the engine. The job period of a stream of
 back-to-back jobs is the number of cycles between the status writes of two
-consecutive jobs, taken from the third job on. The targets below assume a
-memory with a read latency of 150 cycles and a ready signal that is low on
-a random 20% of cycles.
+consecutive jobs, taken from the third job on. The targets assume a memory
+that answers reads after 150 cycles and writes 20 cycles after the last W
+beat, and that holds each of ``i_axi_arready``, ``i_axi_awready`` and
+``i_axi_wready`` low, and ``i_axi_rvalid`` and ``i_axi_bvalid`` back, on a
+random 20% of cycles.
 
 .. list-table::
    :header-rows: 1
