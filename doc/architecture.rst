@@ -99,6 +99,16 @@ are acknowledged. When a job is accepted into a slot, that slot's bit is
 cleared from every other job's masks, because the previous owner of the
 slot has completed.
 
+Status words are written one at a time, in ring order, for the oldest job
+in flight. After a failed status write the queue keeps every entry and its
+outcome and writes no status word until ``CTRL.ENABLE`` has been cleared
+and set again. It then writes the kept words from the failed one on, and
+fetches again only once no job is in flight, so no job runs twice. A fetch
+is offered to the read DMA only while the queue is enabled, and a fetch
+that the DMA has not yet taken is withdrawn when the enable falls, because
+a data read waiting for AR ready can hold the read address register for
+any number of cycles.
+
 The sequencer handles jobs in order in each of its phases. Twiddle buffers
 are claimed in job order, and a job claims all the buffers it needs at
 once (one for a plain transform, two for a coset transform, one factor
