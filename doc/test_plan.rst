@@ -1428,6 +1428,61 @@ The lane's hold slack at the BC corner fell to +0.2 ps. It still meets
 the target, but a small change of the lane's layout can take it below
 zero.
 
+The command queue was changed after these runs. The status words of the
+jobs behind a failed status write are now kept, a descriptor fetch not yet
+taken is withdrawn when the queue is disabled, and a job counts in flight
+from the cycle after its fetch is taken. The synthesis of the full design
+and the checks of the reduced top level were run again on that RTL, at a
+load average of up to 21. ``make synth`` ran on 2 threads beside ``make
+pnr-bnt_top`` with ``PNR_CORES=4``, then ``make equiv-bnt_top`` ran with
+``EQUIV_THREADS=2`` beside ``make gls``, and both gate-level targets with
+``GLS_JOBS=3``. The change column compares each result with the figure
+before the queue change, which for ``make synth`` is the row above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Result
+     - Change
+     - Wall time
+   * - ``make synth``
+     - worst setup slack +136.7 ps, total negative slack 0, 1,578,711
+       cells, 387,086 um^2
+     - slack 47.3 ps less, 351 cells fewer and 18 um^2 more
+     - 4 min 8 s
+   * - ``make pnr-bnt_top``
+     - setup +368.4 ps (WC), hold +14.4 ps (BC), 206,559 cells, 112,525
+       um^2 core at 33.5%, no router violation, every net routed
+     - setup slack 69.6 ps more, hold slack 0.9 ps more, 1,948 cells
+       (1.0%) more, the same core
+     - 6 min 23 s
+   * - ``make equiv-bnt_top``
+     - proved equal to its RTL in 104 s, unknown RTL values as don't care
+     - none in the outcome, 104 s against 328 s
+     - 2 min 43 s
+   * - ``make gls``
+     - 4 passed, 0 failed
+     - none
+     - 33 s
+   * - ``make gls-synth``
+     - 4 passed, 0 failed
+     - none
+     - 37 s, with ``make synth-reduced`` on 2 threads
+
+The worst setup path of ``make synth`` is the APB read from
+``i_paddr[7]`` to ``o_prdata[0]`` before and after the change, and only
+the mapping of its address decode differs. ``make synth`` on the RTL
+before the change gave +184.0 ps and 1,579,062 cells again, so the
+synthesis is repeatable and the difference comes from the queue. The
+worst setup path of the layout runs from ``i_rst_n`` to ``o_axi_arvalid``
+at the WC corner, and the worst hold path at the BC corner runs from the
+multiplier's ``u_pad_delay`` to the lane's ``u_post_delay``.
+
+None of the gate-level cases has a failed status write or disables the
+queue while a descriptor fetch waits. On the netlists the new paths of the
+queue are therefore checked by the equivalence proof alone.
+
 Simulator speed
 ~~~~~~~~~~~~~~~
 
