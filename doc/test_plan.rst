@@ -261,6 +261,58 @@ Every case sets the memory's read and write latency, its stall rate and
 reordering across IDs on its first script line, so backpressure and
 out-of-order responses are present in all of them.
 
+Performance cases
+-----------------
+
+``perf_l4_o12`` runs six back-to-back 2^12-point forward jobs at four
+lanes and then one job alone. ``perf_l2_o12`` runs five back-to-back jobs
+of the same size at two lanes. Both use a memory with a read latency of
+150 cycles, a write response latency of 20 cycles and reordering across
+IDs, which holds its ``AWREADY``, ``WREADY``, ``ARREADY``, ``RVALID`` and
+``BVALID`` low on a random 20% of cycles each. The period is the time from
+the status write response of the third job to that of the last job of the
+stream, divided by the number of job periods in between (three at four
+lanes, two at two lanes) and rounded down. The lone job is timed from the
+start of its doorbell write to ``RING_HEAD`` to its status write response,
+which is 4 cycles more than its ``PERF_CYCLES``. ``perf_l4_o12`` fails
+above a period of 7,000 cycles. ``perf_l2_o12`` fails above 17,578 cycles,
+a bound derived from its issue and transfer cycles that is not a target.
+The lone job has no limit.
+
+The stalls are drawn from the fifth value of the case's ``config`` line
+(31 in ``perf_l4_o12`` and 130 in ``perf_l2_o12``). The case's ``seed``
+sets the source data. The runner's ``--seed`` (``make SEED``) sets the
+simulator's random start state, and both cases gave the same figures with
+it at 1 and at 2. To show the spread, both cases were run with the stall
+seed set to 1 to 24, 31 and 130, on copies of the case files that differed
+in that value alone. The copies were run by ``dv/run_top.py --cases`` with
+the run command and macro options of ``make test-top`` and ``--jobs 2``,
+and all 52 runs passed. The copies are not kept in the repository.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Committed case
+     - Range over 26 stall seeds
+     - Limit
+   * - period, 4 lanes (``perf_l4_o12``)
+     - 6,190 cycles
+     - 6,176 to 6,228 cycles
+     - at most 7,000 cycles
+   * - lone job, doorbell to status write, 4 lanes (``perf_l4_o12``)
+     - 13,338 cycles
+     - 13,294 to 13,365 cycles
+     - none
+   * - period, 2 lanes (``perf_l2_o12``)
+     - 12,328 cycles
+     - 12,307 to 12,372 cycles
+     - at most 17,578 cycles, not a target
+
+The committed figures are those of ``make test-top
+TOP_CASES="perf_l4_o12 perf_l2_o12"``. The sweep gave the same figures at
+seed 31 for ``perf_l4_o12`` and at seed 130 for ``perf_l2_o12``.
+
 Memory timing and ordering checks
 ---------------------------------
 
