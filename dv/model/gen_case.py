@@ -109,6 +109,9 @@ class Generator:
         period    {"first", "last", "max"}
         cycles    {"label": text}
         show      {"offset": hex, "label": text}
+        utilization {"min": percent}: PERF_LANE_OPS over LANES times the cycles from the last
+                  descriptor fetch to the last status write, at least min percent; it must
+                  follow a statwait or wait that covers every status write so far
         stallcheck {"min": n}: with the bus idle, compare the PERF_STALL counters with the
                   testbench's counts since the last clear; AR, AW and W need at least n stalls
         apberr    {"kind": "r" | "w", "offset": hex, "value": hex, "expect": 0 | 1}: the access
@@ -148,6 +151,7 @@ class Generator:
         self.log_position = None
         self.error_checks = []
         self.order_check = False
+        self.status_awaited = 0
 
     # output
 
@@ -467,6 +471,14 @@ class Generator:
                 jobs.append(job)
             self.step_jobs({"jobs": jobs})
 
+    def step_utilization(self, step):
+        bound = step.get("min")
+        if not isinstance(bound, int) or not 0 < bound <= 100:
+            raise CaseError("utilization needs a min between 1 and 100 percent")
+        if self.block.status_writes == 0 or self.status_awaited != self.block.status_writes:
+            raise CaseError("utilization before the status write of its job")
+        self.emit("utilization", bound)
+
     def hazard_free(self, jobs):
         for later, job in enumerate(jobs):
             for earlier in jobs[max(0, later - 2) : later]:
@@ -477,6 +489,7 @@ class Generator:
 
     def step_statwait(self, step):
         self.emit("statwait", self.block.status_writes, step.get("cycles", self.wait_cycles))
+        self.status_awaited = self.block.status_writes
 
     def step_wait(self, step):
         block = self.block
@@ -488,6 +501,7 @@ class Generator:
             self.emit("poll", "%x" % bm.REG_STATUS, "0", "1", cycles)
         else:
             self.emit("statwait", block.status_writes, cycles)
+            self.status_awaited = block.status_writes
             self.emit("poll", "%x" % bm.REG_STATUS, "0", "1", cycles)
         for words in self.error_checks:
             self.emit(*words)
@@ -669,6 +683,8 @@ class Generator:
             self.emit("cycles", step["label"])
         elif op == "show":
             self.emit("show", step["offset"], step["label"])
+        elif op == "utilization":
+            self.step_utilization(step)
         elif op == "stallcheck":
             self.emit("stallcheck", step.get("min", 1))
         elif op == "apberr":

@@ -700,6 +700,7 @@ COMMANDS = {
     "period": ["dec", "dec", "dec"],
     "cycles": ["label"],
     "stallcheck": ["dec"],
+    "utilization": ["dec"],
     "apberr": ["kind", "hex", "hex32", "bit"],
     "rocheck": ["hex", "hex32"],
     "end": [],
@@ -749,7 +750,7 @@ def parse_script(text):
             assert token_ok(kind.rstrip("?"), token), "line %d: bad %s %s" % (number, kind, token)
         commands += 1
         if tokens[0] in ("apbr", "poll", "irq", "check", "checkany", "statwait", "period", "waitacc", "stallcheck", "apberr",
-                         "rocheck", "ordercheck", "errfirst"):
+                         "rocheck", "ordercheck", "errfirst", "utilization"):
             checks += 1
         if tokens[0] == "end":
             ended = True
@@ -851,3 +852,22 @@ def test_long_case_reference(ntt_inverse, tmp_path, reference):
     if reference == "source":
         assert lines[-3:] == ["checkfill %x 64 9" % long_case.BIG_DST, "end", ""]
         assert not any(line.startswith("fill ") for line in lines)
+
+
+def utilization_case(steps):
+    return {"build": {"lanes": 1, "log_onchip": 4, "field_w": 16}, "ring": {"base": "100000", "size": 4},
+            "buffers": {"a": {"addr": "200000", "n": 4, "fill": "random"}, "b": {"addr": "201000", "n": 4}},
+            "steps": [{"op": "apbw", "offset": "74", "value": "1"},
+                      {"op": "jobs", "wait": False, "jobs": [{"type": "forward", "log_n": 2, "src": "a", "dst": "b"}]}]
+            + steps}
+
+
+def test_utilization_after_status_write():
+    generator = gen_case.Generator(utilization_case([{"op": "statwait"}, {"op": "utilization", "min": 85}]), "util")
+    generator.generate()
+    lines = generator.script().split("\n")
+    assert lines[lines.index("utilization 85") - 1] == "statwait 1 400000"
+    for steps in ([{"op": "utilization", "min": 85}], [{"op": "statwait"}, {"op": "utilization"}],
+                  [{"op": "statwait"}, {"op": "utilization", "min": 101}]):
+        with pytest.raises(gen_case.CaseError):
+            gen_case.Generator(utilization_case(steps), "util_bad").generate()

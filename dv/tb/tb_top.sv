@@ -423,8 +423,9 @@ module tb_top #(
                            value_after));
   endtask
 
-  // Lane utilization of the last job, from its descriptor fetch request to the handshake of its
-  // status write response, so the window is a little longer than the block's own.
+  // Lane utilization of the last job. The window is taken from the memory's handshakes of the
+  // descriptor fetch and of the status write response, and can differ from PERF_CYCLES by a few
+  // cycles.
   task automatic check_utilization(longint unsigned min_percent);
     logic [63:0] lane_ops;
     cycle_t window;
@@ -439,7 +440,13 @@ module tb_top #(
     percent = 100.0 * real'(lane_ops) / (real'(LANES) * real'(window));
     $display("show lane_utilization %0.2f%% (%0d lane ops in %0d cycles)", percent, lane_ops,
              window);
-    if (percent >= real'(min_percent)) pass_check();
+
+    // no lane works before the descriptor arrives or after the status write, so more lane ops
+    // than the window holds means the counter, or its clear, is wrong
+    if ($isunknown(lane_ops) || lane_ops > 64'(LANES) * 64'(window))
+      fail_check($sformatf("utilization: PERF_LANE_OPS %0d does not fit %0d lanes in %0d cycles",
+                           lane_ops, LANES, window));
+    else if (percent >= real'(min_percent)) pass_check();
     else
       fail_check($sformatf("utilization expected at least %0d%% seen %0.2f%%", min_percent,
                            percent));
