@@ -261,6 +261,13 @@ Every case sets the memory's read and write latency, its stall rate and
 reordering across IDs on its first script line, so backpressure and
 out-of-order responses are present in all of them.
 
+``fs_perf_2p20`` judges the lane utilization target with the testbench's
+utilization step, which runs after the job's status write and fails below
+85% or when ``PERF_LANE_OPS`` exceeds four lanes times the cycles from the
+descriptor fetch to the status write. A copy of the case with a bound of
+99%, above the measured 98.64%, was run outside the suite and failed with
+the message ``utilization expected at least 99% seen 98.64%``.
+
 Memory timing and ordering checks
 ---------------------------------
 

@@ -292,11 +292,12 @@ buffers = Buffers(0x1000000)
 buffers.add("x", 1 << 20, "random")
 buffers.add("f", 1 << 20, "none")
 perf_wait = 12_000_000
+min_utilization = 85
 write("fs_perf_2p20", {
-    "description": "one 2^20-point forward four-step job alone with four lanes, a read latency of 150 cycles and 20% "
-                   "ready stalls, checked against the model; the width is reduced to 32 bits (modulus 0x7f000001, "
-                   "two-adicity 24) to keep the run short, which leaves the figures unchanged because the schedule does "
-                   "not depend on FIELD_W",
+    "description": "one 2^20-point forward four-step job alone with four lanes, a read latency of 150 cycles and 20%% "
+                   "ready stalls, checked against the model and against a lane utilization of at least %d%%; the "
+                   "width is reduced to 32 bits (modulus 0x7f000001, two-adicity 24) to keep the run short, which "
+                   "leaves the figures unchanged because the schedule does not depend on FIELD_W" % min_utilization,
     "build": spec, "seed": 261, "config": [150, 20, 20, 1, 261], "ring": RING,
     "wait_cycles": perf_wait, "max_cycles": perf_wait + 2_000_000, "final_check": False,
     "buffers": buffers.table,
@@ -312,4 +313,5 @@ write("fs_perf_2p20", {
         {"op": "show", "offset": "6c", "label": "PERF_LANE_OPS_HI"},
         {"op": "show", "offset": "78", "label": "PERF_SCALE_OPS_LO"},
         {"op": "show", "offset": "7c", "label": "PERF_SCALE_OPS_HI"},
+        {"op": "utilization", "min": min_utilization},
         {"op": "wait"}]})
