@@ -439,7 +439,8 @@ class Block:
         self.qerr_addr = 0
         self.perf_jobs = 0
         self.status_writes = 0
-        self.status_write_failed = False
+        self.kept = []
+        self.fetch_limit = None
         self.last_status_mask = 0xFFFFFFFF
         self.irq_status_known = True
         self.job_log = []
@@ -448,17 +449,25 @@ class Block:
     def caps(self):
         return self.lanes | self.log_onchip << 8 | self.max_log_n << 16
 
+    @property
+    def fetch_index(self):
+        if self.ring_size == 0:
+            return 0
+        return (self.tail + len(self.kept)) % self.ring_size
+
     def irq_level(self):
         return int(bool(self.irq_status & self.irq_enable))
 
     def register(self, offset):
-        """Expected read value of a register while the block is idle."""
+        """Expected read value of a register while no job is running. Jobs whose status words
+        are kept after a failed status write count as in flight."""
+        busy = int(bool(self.kept))
         values = {
             REG_ID: ID_VALUE,
             REG_CAPS: self.caps,
             REG_FIELD: self.fld.width,
             REG_CTRL: self.enable,
-            REG_STATUS: self.queue_error << 1,
+            REG_STATUS: busy | self.queue_error << 1 | len(self.kept) << 4,
             REG_RING_BASE_LO: self.ring_base & 0xFFFFFF80,
             REG_RING_BASE_HI: self.ring_base >> 32,
             REG_RING_SIZE: self.ring_size,
@@ -478,11 +487,14 @@ class Block:
 
     def apb_write(self, offset, value, busy=False):
         value &= 0xFFFFFFFF
-        idle = not self.enable and not busy
+        idle = not self.enable and not busy and not self.kept
         if offset == REG_CTRL:
+            self.fetch_limit = None
             if value & 1:
                 self.queue_error = 0
             if value & 2:
+                if self.kept:
+                    raise ModelError("an abort while status words are kept is not modelled")
                 self.enable = 0
                 return
             self.enable = value & 1
@@ -514,9 +526,19 @@ class Block:
     # queue
 
     def run(self):
-        """Run queued jobs in ring order until the ring is empty or a queue error."""
-        while self.enable and self.tail != self.head:
-            index = self.tail
+        """Write the kept status words, then run queued jobs in ring order until the ring is empty,
+        the fetch limit is reached or a queue error stops the queue."""
+        while self.enable and self.kept:
+            index, desc, outcome = self.kept[0]
+            if not self.write_status(index, desc, outcome):
+                return
+            self.kept.pop(0)
+        while self.enable and self.fetch_index != self.head:
+            if self.fetch_limit is not None:
+                if self.fetch_limit == 0:
+                    return
+                self.fetch_limit -= 1
+            index = self.fetch_index
             addr = self.desc_addr(index)
             fetch_rule = self.rule_hit("r", addr, DESC_BYTES)
             if fetch_rule:
@@ -526,26 +548,52 @@ class Block:
             desc = Descriptor.unpack(self.mem.read_bytes(addr, DESC_BYTES))
             outcome = self.execute(desc)
             self.job_log.append((index, desc, outcome))
-            self.status_writes += 1
-            status_rule = self.rule_hit("w", addr, BEAT_BYTES)
-            if status_rule:
-                self.status_write_failed = True
-                self.later_jobs_undefined(index)
-                self.queue_fault(1, status_rule.resp, index, addr)
+            if not self.write_status(index, desc, outcome):
+                self.keep_jobs(index, desc, outcome)
                 return
-            self.mem.write_bytes(addr + 4, outcome.status.to_bytes(4, "little") + outcome.err_addr.to_bytes(8, "little"))
-            self.tail = (index + 1) % self.ring_size
-            self.last_status = outcome.status
-            self.last_status_mask = 0xFFFFFFFF
-            if len(outcome.candidates) > 1:
-                self.status_choices(addr, outcome)
-            self.last_index = index
-            self.perf_jobs += 1
-            if outcome.status == DONE:
-                if desc.irq:
-                    self.irq_status |= IRQ_JOB_DONE
-            else:
-                self.irq_status |= IRQ_JOB_ERROR
+
+    def write_status(self, index, desc, outcome):
+        """One status write; False when it fails, which is a queue error."""
+        addr = self.desc_addr(index)
+        self.status_writes += 1
+        status_rule = self.rule_hit("w", addr, BEAT_BYTES)
+        if status_rule:
+            self.queue_fault(1, status_rule.resp, index, addr)
+            return False
+        self.mem.write_bytes(addr + 4, outcome.status.to_bytes(4, "little") + outcome.err_addr.to_bytes(8, "little"))
+        self.tail = (index + 1) % self.ring_size
+        self.last_status = outcome.status
+        self.last_status_mask = 0xFFFFFFFF
+        if len(outcome.candidates) > 1:
+            self.status_choices(addr, outcome)
+        self.last_index = index
+        self.perf_jobs += 1
+        if outcome.status == DONE:
+            if desc.irq:
+                self.irq_status |= IRQ_JOB_DONE
+        else:
+            self.irq_status |= IRQ_JOB_ERROR
+        return True
+
+    def keep_jobs(self, index, desc, outcome):
+        """After a failed status write the job and the jobs in flight behind it finish their work
+        and keep their outcomes. Every job queued within three of the failing one is taken as
+        fetched, which holds when the fetch of the job two behind is taken before the failing
+        write response, so a case must give the memory a write latency to match."""
+        self.kept = [(index, desc, outcome)]
+        behind = (self.head - index - 1) % self.ring_size
+        if self.fetch_limit is not None:
+            behind = min(behind, self.fetch_limit)
+            self.fetch_limit -= min(2, behind)
+        for step in range(1, min(2, behind) + 1):
+            later = (index + step) % self.ring_size
+            addr = self.desc_addr(later)
+            if self.rule_hit("r", addr, DESC_BYTES):
+                raise ModelError("a job behind a failed status write meets a fetch error")
+            later_desc = Descriptor.unpack(self.mem.read_bytes(addr, DESC_BYTES))
+            later_outcome = self.execute(later_desc)
+            self.job_log.append((later, later_desc, later_outcome))
+            self.kept.append((later, later_desc, later_outcome))
 
     def status_choices(self, addr, outcome):
         """The descriptor ends with the status of one of two failing bursts. Where such a burst
@@ -570,7 +618,8 @@ class Block:
         self.qerr_addr = addr
 
     def later_jobs_undefined(self, index):
-        """Up to two jobs behind a queue error may have done their work without a status."""
+        """Up to two jobs behind a failed descriptor fetch may have done their work without a
+        status, and run again when the queue restarts from RING_TAIL."""
         behind = (self.head - index - 1) % self.ring_size
         for step in range(1, min(2, behind) + 1):
             later = (index + step) % self.ring_size

@@ -77,10 +77,13 @@ class Generator:
         random    {"pool": [buffer, ...], "batches", "batch", "seed", "max_log_n",
                   "bad_root_rate"}: batches of random jobs over the pool, of
                   resident sizes unless max_log_n is given
-        statwait  wait for every status write the model expects, no checks
-        check     check memory and registers ("full": every buffer)
+        statwait  wait for every status write the model expects ("count": that many since
+                  reset), no checks
+        check     check memory and registers ("full": every buffer, "slots": [index, ...]
+                  only those descriptors)
         apbw      {"offset": hex, "value": hex, "busy": true when STATUS.BUSY is known to be
-                  set} (the model follows the write)
+                  set, "in_flight": positions among the queued jobs of those that a write of
+                  CTRL.ABORT ends} (the model follows the write)
         apbr      {"offset": hex, "expect": hex, "mask": hex}; expect defaults to the model
         poll      {"offset", "expect", "mask", "cycles"}
         irq       {"level": 0 | 1, "cycles": n}
@@ -96,8 +99,8 @@ class Generator:
         delay     {"buffer", "element", "length" | "lo", "hi", "kind": "r" | "w", "cycles"}: bursts
                   that touch the range answer that many cycles later
         delayclear
-        watch     {"buffer", "element", "length", "kind": "r" | "w"}: count the bursts
-                  that touch the range from here on
+        watch     {"buffer", "element", "length" | "slot", "length", "kind": "r" | "w"}: count
+                  the bursts that touch the range (a buffer's or a descriptor's) from here on
         waitacc   {"count", "cycles"}: wait until that many bursts have touched it
         errclear
         abort     {"in_flight": n, "idle": cycles, "writes": n}: wait for n jobs
@@ -114,6 +117,9 @@ class Generator:
         apberr    {"kind": "r" | "w", "offset": hex, "value": hex, "expect": 0 | 1}: the access
                   ends with that PSLVERR, and a read with PSLVERR returns zero
         rocheck   {"offset": hex, "value": hex}: a write of the value leaves the register as read
+
+    A jobs step may give "fetched": the model runs that many of the queued jobs, and the case
+    must clear CTRL.ENABLE before the block fetches the next one.
 
     A job is {"type": "forward" | "inverse" | "pointwise" | "reserved",
     "log_n", "layout", "coset", "irq", "src", "dst", "src2" (buffer names or
@@ -360,6 +366,10 @@ class Generator:
         self.check_hazards(self.pending + [index for index, _ in indices])
         self.log_position = len(self.body) if not self.pending else None
         before = len(block.job_log)
+        if "fetched" in step:
+            if step.get("wait", True):
+                raise CaseError("a step with a fetch limit must not wait")
+            block.fetch_limit = step["fetched"]
         self.apbw(bm.REG_RING_HEAD, self.next_slot)
         self.pending += [index for index, _ in indices]
         self.check_expectations(indices, block.job_log[before:])
@@ -476,16 +486,20 @@ class Generator:
         return True
 
     def step_statwait(self, step):
-        self.emit("statwait", self.block.status_writes, step.get("cycles", self.wait_cycles))
+        count = step.get("count", self.block.status_writes)
+        if count > self.block.status_writes:
+            raise CaseError("statwait for %d status writes, the model makes %d" % (count, self.block.status_writes))
+        self.emit("statwait", count, step.get("cycles", self.wait_cycles))
 
     def step_wait(self, step):
         block = self.block
         cycles = step.get("cycles", self.wait_cycles)
-        if block.queue_error:
+        if block.kept:
+            # kept jobs stay in flight, and no register shows when their work is done
+            self.emit("statwait", block.status_writes, cycles)
+            self.emit("poll", "%x" % bm.REG_STATUS, "%x" % block.register(bm.REG_STATUS), "73", cycles)
+        elif block.queue_error:
             self.emit("poll", "%x" % bm.REG_STATUS, "2", "3", cycles)
-        elif block.status_write_failed:
-            self.emit("poll", "%x" % bm.REG_RING_TAIL, "%x" % block.tail, "ffff", cycles)
-            self.emit("poll", "%x" % bm.REG_STATUS, "0", "1", cycles)
         else:
             self.emit("statwait", block.status_writes, cycles)
             self.emit("poll", "%x" % bm.REG_STATUS, "0", "1", cycles)
@@ -495,16 +509,42 @@ class Generator:
         if self.order_check:
             self.emit("ordercheck")
             self.order_check = False
-        self.pending = []
+        self.pending = self.open_jobs() if block.kept else []
         if step.get("check", True):
             self.step_check({})
 
+    def open_jobs(self):
+        """Ring indices from RING_TAIL up to RING_HEAD: kept jobs, then queued ones."""
+        block = self.block
+        if block.ring_size == 0:
+            return []
+        return [(block.tail + step) % block.ring_size for step in range((block.head - block.tail) % block.ring_size)]
+
+    def destinations(self, indices):
+        block = self.block
+        names = set()
+        for index in indices:
+            desc = bm.Descriptor.unpack(block.mem.read_bytes(block.desc_addr(index), bm.DESC_BYTES))
+            names.update(name for name, (base, n) in self.buffers.items()
+                         if bm.overlaps(base, bm.SLOT_BYTES * n, desc.dst, bm.SLOT_BYTES * desc.n))
+        return names
+
     def step_check(self, step):
-        """Check descriptors, the buffers written since the last check (every buffer when full) and registers."""
+        """Check descriptors, the buffers written since the last check (every buffer when full) and
+        registers. A kept job may still be writing its destination, so that buffer waits for a later
+        check, and the destination of a queued job is checked again once the job has run."""
         block = self.block
         mem = block.mem
+        if "slots" in step:
+            for index in step["slots"]:
+                addr = block.desc_addr(index)
+                for base in (addr, addr + 64):
+                    self.emit("check", "%x" % base, beat_hex(mem.beats.get(base, 0)), beat_hex(FULL_MASK))
+            return
         names = sorted(self.buffers) if step.get("full") else sorted(self.dirty)
-        self.dirty = set()
+        kept = self.destinations(index for index, _, _ in block.kept)
+        names = [name for name in names if name not in kept]
+        self.dirty = (self.dirty | kept) & self.destinations(self.open_jobs())
         for addr in sorted(self.used_slots):
             for base in (addr, addr + 64):
                 value = mem.beats.get(base, 0)
@@ -607,9 +647,23 @@ class Generator:
         self.emit("delay", "%x" % lo, "%x" % hi, step["kind"], step["cycles"])
 
     def step_watch(self, step):
-        base, _ = self.buffers[step["buffer"]]
-        lo = base + bm.SLOT_BYTES * step.get("element", 0)
-        self.emit("watch", step["kind"], "%x" % lo, "%x" % (lo + step.get("length", 64) - 1))
+        if "slot" in step:
+            lo = self.block.desc_addr(step["slot"])
+            length = step.get("length", bm.DESC_BYTES)
+        else:
+            base, _ = self.buffers[step["buffer"]]
+            lo = base + bm.SLOT_BYTES * step.get("element", 0)
+            length = step.get("length", 64)
+        self.emit("watch", step["kind"], "%x" % lo, "%x" % (lo + length - 1))
+
+    def step_apbw(self, step):
+        offset = hexnum(step["offset"])
+        value = hexnum(step["value"])
+        self.apbw(offset, value, step.get("busy", False))
+        if "in_flight" in step:
+            if offset != bm.REG_CTRL or not value & 2:
+                raise CaseError("in_flight goes with a write of CTRL.ABORT")
+            self.block.abort_jobs([self.pending[position] for position in step["in_flight"]])
 
     def step_irq(self, step):
         level = step["level"]
@@ -632,7 +686,7 @@ class Generator:
         elif op == "check":
             self.step_check(step)
         elif op == "apbw":
-            self.apbw(hexnum(step["offset"]), hexnum(step["value"]), step.get("busy", False))
+            self.step_apbw(step)
         elif op == "apbr":
             expect = hexnum(step["expect"]) if "expect" in step else None
             self.apbr(hexnum(step["offset"]), expect, hexnum(step.get("mask", "ffffffff")))

@@ -304,7 +304,7 @@ case("queue_fetch_error", "a descriptor fetch error stops the queue at that desc
       {"op": "irq", "level": 0, "cycles": 100},
       {"op": "apbw", "offset": "10", "value": "1"},
       {"op": "wait"}], irq_enable=4, ring={"base": "100000", "size": 8})
-case("queue_status_error", "a status write error stops reporting; the queue restarts from the job whose status failed",
+case("queue_status_error", "a status write error keeps the outcomes of the jobs in flight, and their status words are written once the queue is enabled again",
      QUEUE_BUILD, [40, 20, 20, 1, 25], queue_buffers(),
      [{"op": "err", "slot": 1, "length": 64, "kind": "w", "resp": 2},
       {"op": "jobs", "jobs": QUEUE_JOBS},
