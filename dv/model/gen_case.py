@@ -102,6 +102,10 @@ class Generator:
         watch     {"buffer", "element", "length" | "slot", "length", "kind": "r" | "w"}: count
                   the bursts that touch the range (a buffer's or a descriptor's) from here on
         waitacc   {"count", "cycles"}: wait until that many bursts have touched it
+        watchcount  {"count"}: exactly that many bursts have touched it
+        arhold    {"buffer", "element", "length" | "lo", "hi"}: ARREADY stays low while a read
+                  burst that touches the range is offered, which holds every later read back
+        arfree    end the hold
         errclear
         abort     {"in_flight": n, "idle": cycles, "writes": n}: wait for n jobs
                   in flight and the given idle cycles, write CTRL.ABORT (back to
@@ -704,6 +708,13 @@ class Generator:
             self.step_watch(step)
         elif op == "waitacc":
             self.emit("waitacc", step.get("count", 1), step.get("cycles", self.wait_cycles))
+        elif op == "watchcount":
+            self.emit("watchcount", step["count"])
+        elif op == "arhold":
+            lo, hi = self.range_of(step)
+            self.emit("arhold", "%x" % lo, "%x" % hi)
+        elif op == "arfree":
+            self.emit("arfree")
         elif op == "errclear":
             self.block.rules = []
             self.emit("errclear")

@@ -314,6 +314,88 @@ case("queue_status_error", "a status write error keeps the outcomes of the jobs 
       {"op": "apbw", "offset": "10", "value": "1"},
       {"op": "wait"}], irq_enable=4, ring={"base": "100000", "size": 8})
 
+NARROW_BUILD = {"lanes": 1, "log_onchip": 4, "field_w": 16}
+
+# the transform in place would show a second run as the transform applied twice
+kept_bufs = {"p": buf(0x200000, 4, "random"), "q": buf(0x201000, 4, "random"), "r": buf(0x202000, 4), "s": buf(0x203000, 4),
+             "x": buf(0x204000, 4, "random"), "u": buf(0x205000, 16, "random"), "v": buf(0x206000, 16)}
+case("queue_status_kept_w16", "status writes failing with SLVERR on the first of three jobs and with DECERR on the middle one, "
+     "the second failing again on the first enable; every kept status word is written after the enable and no job runs twice",
+     NARROW_BUILD, [20, 10, 10, 1, 26], kept_bufs,
+     [{"op": "err", "slot": 0, "length": 64, "kind": "w", "resp": 2},
+      {"op": "jobs", "jobs": [
+          {"type": "pointwise", "log_n": 2, "src": "p", "src2": "q", "dst": "r", "irq": 1, "expect": "DONE"},
+          {"type": "pointwise", "log_n": 2, "src": "q", "src2": "p", "dst": "s", "irq": 1, "expect": "DONE"},
+          {"type": "forward", "log_n": 2, "layout": 1, "src": "x", "dst": "x", "irq": 1, "expect": "DONE"}]},
+      {"op": "irq", "level": 1, "cycles": 100},
+      {"op": "errclear"},
+      {"op": "apbw", "offset": "40", "value": "7"},
+      {"op": "irq", "level": 0, "cycles": 10},
+      {"op": "apbw", "offset": "10", "value": "1"},
+      {"op": "wait"},
+      {"op": "apbw", "offset": "40", "value": "7"},
+      {"op": "err", "slot": 4, "length": 64, "kind": "w", "resp": 3},
+      {"op": "jobs", "jobs": [
+          {"type": "forward", "log_n": 4, "src": "u", "dst": "v", "expect": "DONE"},
+          {"type": "inverse", "log_n": 2, "layout": 1, "src": "x", "dst": "x", "expect": "DONE"},
+          {"type": "pointwise", "log_n": 2, "src": "p", "src2": "p", "dst": "s", "expect": "DONE"}]},
+      {"op": "jobs", "comment": "queued behind the kept jobs", "jobs": [
+          {"type": "forward", "log_n": 2, "src": "x", "dst": "r", "irq": 1, "expect": "DONE"}]},
+      {"op": "apbw", "offset": "10", "value": "1", "comment": "the kept word fails again"},
+      {"op": "wait"},
+      {"op": "errclear"},
+      {"op": "apbw", "offset": "40", "value": "7"},
+      {"op": "apbw", "offset": "10", "value": "1"},
+      {"op": "wait"}], irq_enable=7, ring={"base": "100000", "size": 8}, wait_cycles=20000)
+
+
+def withdrawn_phase(phase, abort, enable_while_held):
+    """Six jobs with one RING_HEAD write while the read of the second job's source waits on AR, so
+    the fetch of the fourth falls due when the first completes, and the queue is disabled then."""
+    base = 6 * phase
+    fourth = (base + 3) % 8
+    jobs = [{"type": "forward", "log_n": 3, "src": "s%d" % j, "dst": "d%d%d" % (phase, j), "expect": "DONE"} for j in range(6)]
+    steps = [{"op": "watch", "slot": fourth, "kind": "r"},
+             {"op": "arhold", "buffer": "s1", "length": 256},
+             {"op": "jobs", "wait": False, "fetched": 3, "jobs": jobs},
+             {"op": "statwait", "count": base + 1},
+             {"op": "idle", "cycles": 20}]
+    if abort:
+        steps.append({"op": "apbw", "offset": "10", "value": "2", "in_flight": [1, 2]})
+    else:
+        steps.append({"op": "apbw", "offset": "10", "value": "0"})
+    if enable_while_held:
+        return steps + [{"op": "idle", "cycles": 10},
+                        {"op": "apbw", "offset": "10", "value": "1"},
+                        {"op": "idle", "cycles": 100},
+                        {"op": "arfree"},
+                        {"op": "wait"},
+                        {"op": "watchcount", "count": 1}]
+    return steps + [{"op": "idle", "cycles": 100},
+                    {"op": "apbr", "offset": "14", "expect": "21", "mask": "73"},
+                    {"op": "check", "slots": [fourth]},
+                    {"op": "watchcount", "count": 0},
+                    {"op": "arfree"},
+                    {"op": "statwait"},
+                    {"op": "idle", "cycles": 1000},
+                    {"op": "poll", "offset": "14", "expect": "0", "mask": "1"},
+                    {"op": "watchcount", "count": 0},
+                    {"op": "check"},
+                    {"op": "apbw", "offset": "10", "value": "1"},
+                    {"op": "wait"},
+                    {"op": "watchcount", "count": 1}]
+
+
+withdrawn_bufs = {"s%d" % j: buf(0x200000 + 0x1000 * j, 8, "random") for j in range(6)}
+for phase in range(3):
+    for j in range(6):
+        withdrawn_bufs["d%d%d" % (phase, j)] = buf(0x210000 + 0x10000 * phase + 0x1000 * j, 8)
+case("queue_disable_fetch_w16", "CTRL.ENABLE cleared, CTRL.ABORT written, and CTRL.ABORT followed by CTRL.ENABLE, each while a data read "
+     "holds AR and the next descriptor fetch is due; the queued jobs are not fetched while disabled and run normally after the enable",
+     NARROW_BUILD, [7, 5, 0, 1, 27], withdrawn_bufs,
+     withdrawn_phase(0, False, False) + withdrawn_phase(1, True, False) + withdrawn_phase(2, True, True),
+     ring={"base": "100000", "size": 8}, wait_cycles=20000)
+
 # abort
 case("abort", "abort with three jobs in flight, then enable again and run a job",
      {"lanes": 1, "log_onchip": 8, "field_w": 16}, [150, 20, 20, 1, 26],

@@ -694,6 +694,9 @@ COMMANDS = {
     "errlog": [],
     "watch": ["kind", "hex", "hex"],
     "waitacc": ["dec", "dec"],
+    "watchcount": ["dec"],
+    "arhold": ["hex", "hex"],
+    "arfree": [],
     "errclear": [],
     "reset": ["dec"],
     "statwait": ["dec", "dec"],
@@ -748,7 +751,7 @@ def parse_script(text):
         for kind, token in zip(kinds, tokens[1:]):
             assert token_ok(kind.rstrip("?"), token), "line %d: bad %s %s" % (number, kind, token)
         commands += 1
-        if tokens[0] in ("apbr", "poll", "irq", "check", "checkany", "statwait", "period", "waitacc", "stallcheck", "apberr",
+        if tokens[0] in ("apbr", "poll", "irq", "check", "checkany", "statwait", "period", "waitacc", "watchcount", "stallcheck", "apberr",
                          "rocheck", "ordercheck", "errfirst"):
             checks += 1
         if tokens[0] == "end":

@@ -71,6 +71,14 @@ module bnt_axi_mem
   bit watch_write = 1'b0;
   int unsigned watch_hits = 0;
 
+  // read bursts held on AR, set by the script and taken at the next edge
+  addr_t hold_lo = '1;
+  addr_t hold_hi = '0;
+  bit hold_reads = 1'b0;
+  addr_t hold_lo_r = '1;
+  addr_t hold_hi_r = '0;
+  logic hold_reads_r = 1'b0;
+
   // transactions in flight
   write_addr_t write_addrs[$];
   write_beat_t write_beats[$];
@@ -126,7 +134,11 @@ module bnt_axi_mem
   // the memory is reset with the block, so it offers nothing while reset is low
   assign o_axi_awready = awready_r && i_rst_n;
   assign o_axi_wready = wready_r && i_rst_n;
-  assign o_axi_arready = arready_r && i_rst_n;
+  // A held burst keeps ARREADY low from the cycle it is offered, so ready depends on the
+  // address. The hold itself changes only at an edge, because a script command runs in the same
+  // time step as the edge and would race the block's sampling of ARREADY.
+  assign o_axi_arready = arready_r && i_rst_n &&
+      !(hold_reads_r && touches(i_axi_araddr, i_axi_arlen, hold_lo_r, hold_hi_r));
   assign o_axi_bvalid = bvalid_r && i_rst_n;
   assign o_axi_bid = bid_r;
   assign o_axi_bresp = bresp_r;
@@ -218,6 +230,16 @@ module bnt_axi_mem
     watch_hi = hi;
     watch_write = write;
     watch_hits = 0;
+  endfunction
+
+  function automatic void hold(addr_t lo, addr_t hi);
+    hold_lo = lo;
+    hold_hi = hi;
+    hold_reads = 1'b1;
+  endfunction
+
+  function automatic void release_hold();
+    hold_reads = 1'b0;
   endfunction
 
   function automatic bit touches(addr_t addr, len_t len, addr_t lo, addr_t hi);
@@ -533,6 +555,12 @@ module bnt_axi_mem
       wready_r <= !stall();
       arready_r <= !stall();
     end
+  end
+
+  always @(posedge i_clk) begin
+    hold_reads_r <= hold_reads;
+    hold_lo_r <= hold_lo;
+    hold_hi_r <= hold_hi;
   end
 
   always_ff @(posedge i_clk) begin

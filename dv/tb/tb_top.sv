@@ -840,6 +840,27 @@ module tb_top #(
         else wait_access(int'(number[0]), number[1]);
       end
 
+      "watchcount": begin
+        ok = tokens.size() == 2 && parse_dec(tokens[1], number[0]);
+        if (!ok) fail_check({"bad line: ", tokens_text(tokens)});
+        else if (longint'(u_mem.watch_hits) == number[0]) pass_check();
+        else
+          fail_check($sformatf("watchcount expected %0d bursts on %h to %h seen %0d", number[0],
+                               u_mem.watch_lo, u_mem.watch_hi, u_mem.watch_hits));
+      end
+
+      "arhold": begin
+        ok = tokens.size() == 3 && parse_hex(tokens[1], AXI_ADDR_W, hex[0]) &&
+            parse_hex(tokens[2], AXI_ADDR_W, hex[1]);
+        if (!ok) fail_check({"bad line: ", tokens_text(tokens)});
+        else u_mem.hold(addr_t'(hex[0]), addr_t'(hex[1]));
+      end
+
+      "arfree": begin
+        if (tokens.size() != 1) fail_check({"bad line: ", tokens_text(tokens)});
+        else u_mem.release_hold();
+      end
+
       "region": begin
         ok = tokens.size() == 3 && parse_hex(tokens[1], AXI_ADDR_W, hex[0]) &&
             parse_hex(tokens[2], AXI_ADDR_W, hex[1]) && aligned(addr_t'(hex[0]));
