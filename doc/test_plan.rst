@@ -97,9 +97,19 @@ Section names refer to the interface specification.
      - Job outcomes
      - ``axi_read_error``, ``axi_write_error``
    * - Queue errors on a descriptor fetch and on a status write, and the
-       restart from ``RING_TAIL``
+       restart after ``CTRL.ENABLE`` is set again
      - Abort and queue errors
      - ``queue_fetch_error``, ``queue_status_error``, ``high_address``
+   * - Outcomes kept behind a failed status write (SLVERR on the first job,
+       DECERR on a later one and again on its rewrite), written in ring order
+       after the enable, with an in-place transform that shows a second run
+     - Abort and queue errors
+     - ``queue_status_kept_w16``
+   * - No descriptor fetch after clearing ``CTRL.ENABLE`` or writing
+       ``CTRL.ABORT`` while a data read waits on AR, and the queued jobs
+       running normally after the enable
+     - Descriptor ring, Abort and queue errors
+     - ``queue_disable_fetch_w16``
    * - Abort with jobs in flight, then a new job
      - Abort and queue errors
      - ``abort``
@@ -272,17 +282,19 @@ a random order, each with up to the write latency added at random, and
 responses of one AWID stay in order.
 
 A delay rule adds latency to every burst that touches its range, and an
-error rule can hold its error response back by a number of cycles. A write
-order rule names a first and a later range. Every cycle in which the block
-offers a write that touches the later range while a write to the first range
-waits for its response, or a write to the first range after one to the later
-range, is counted as a violation. The rule fails when it has a violation or
-when either range was never written. The model makes a rule for every two
-jobs of one step whose destinations overlap and which both complete with
-DONE. Its ranges are the longest parts of the two destinations that no other
-job of the step writes, so every write to them belongs to a known job. A
-step that does not wait, or that is queued while earlier jobs are still
-pending, gets no rules.
+error rule can hold its error response back by a number of cycles. A hold
+keeps ARREADY low while a read burst that touches its range is offered, so
+every later read waits behind it, and a watch counts the bursts that touch
+its range. A write order rule names a first and a later range. Every cycle
+in which the block offers a write that touches the later range while a
+write to the first range waits for its response, or a write to the first
+range after one to the later range, is counted as a violation. The rule
+fails when it has a violation or when either range was never written. The
+model makes a rule for every two jobs of one step whose destinations
+overlap and which both complete with DONE. Its ranges are the longest parts
+of the two destinations that no other job of the step writes, so every
+write to them belongs to a known job. A step that does not wait, or that is
+queued while earlier jobs are still pending, gets no rules.
 
 The memory logs every error response with the cycle of its request and the
 cycle in which the block took it. A job that meets two error rules is checked
