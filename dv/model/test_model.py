@@ -243,6 +243,64 @@ def test_same_destination_later_job_remains():
     assert block.mem.read_vector(0x30000, 2) == bm.forward(fld, x[2:4], fld.p - 1)
 
 
+def test_failed_status_write_keeps_outcomes():
+    block = bm.Block(1, 4, 16, 0x3001)
+    fld = block.fld
+    x = [3, 1, 4, 1]
+    block.mem.write_vector(0x20000, x)
+    root = fld.to_mont(fld.root_of_unity(4))
+    block.apb_write(bm.REG_RING_BASE_LO, 0x100000)
+    block.apb_write(bm.REG_RING_SIZE, 8)
+    for index in range(3):
+        desc = bm.Descriptor(log_n=2, layout=1, irq=1, src=0x20000, dst=0x20000, root=root)
+        block.mem.write_bytes(0x100000 + 128 * index, desc.pack())
+    block.rules.append(bm.ErrRule(0x100000, 0x10003F, "w", bm.RESP_SLVERR))
+    block.apb_write(bm.REG_IRQ_ENABLE, 7)
+    block.apb_write(bm.REG_CTRL, 1)
+    block.apb_write(bm.REG_RING_HEAD, 3)
+    assert block.register(bm.REG_STATUS) == 0x33 and block.register(bm.REG_CTRL) == 0
+    assert block.tail == 0 and block.perf_jobs == 0 and block.irq_status == bm.IRQ_QUEUE_ERROR
+    assert block.qerr_info == 1 | bm.RESP_SLVERR << 1
+    assert all(block.mem.read_bytes(0x100004 + 128 * index, 4) == bytes(4) for index in range(3))
+    block.apb_write(bm.REG_RING_SIZE, 4)
+    assert block.ring_size == 8
+
+    block.rules = []
+    block.apb_write(bm.REG_IRQ_STATUS, 7)
+    block.apb_write(bm.REG_CTRL, 1)
+    once = bm.forward(fld, x, fld.from_mont(root), layout=1)
+    three = bm.forward(fld, bm.forward(fld, once, fld.from_mont(root), layout=1), fld.from_mont(root), layout=1)
+    assert block.mem.read_vector(0x20000, 4) == three
+    assert block.register(bm.REG_STATUS) == 0 and block.tail == 3 and block.perf_jobs == 3
+    assert block.last_index == 2 and block.irq_status == bm.IRQ_JOB_DONE
+    assert block.status_writes == 4 and len(block.job_log) == 3
+
+
+def test_kept_status_write_fails_again():
+    block = bm.Block(1, 4, 16, 0x3001)
+    root = block.fld.to_mont(block.fld.root_of_unity(2))
+    block.apb_write(bm.REG_RING_BASE_LO, 0x100000)
+    block.apb_write(bm.REG_RING_SIZE, 8)
+    for index in range(4):
+        desc = bm.Descriptor(log_n=1, src=0x20000, dst=0x30000 + 0x1000 * index, root=root)
+        block.mem.write_bytes(0x100000 + 128 * index, desc.pack())
+    block.rules.append(bm.ErrRule(0x100080, 0x1000BF, "w", bm.RESP_DECERR))
+    block.apb_write(bm.REG_CTRL, 1)
+    block.apb_write(bm.REG_RING_HEAD, 3)
+    assert block.tail == 1 and block.register(bm.REG_STATUS) == 0x23
+    block.apb_write(bm.REG_RING_HEAD, 4)
+    block.apb_write(bm.REG_CTRL, 1)
+    assert block.tail == 1 and block.register(bm.REG_STATUS) == 0x23 and block.status_writes == 3
+    block.rules = []
+    block.apb_write(bm.REG_CTRL, 1)
+    assert block.tail == 4 and block.register(bm.REG_STATUS) == 0 and len(block.job_log) == 4
+    block.rules.append(bm.ErrRule(0x100200, 0x10023F, "w", bm.RESP_SLVERR))
+    block.apb_write(bm.REG_RING_HEAD, 5)
+    assert block.register(bm.REG_STATUS) == 0x13
+    with pytest.raises(bm.ModelError):
+        block.apb_write(bm.REG_CTRL, 2)
+
+
 def test_ring_registers():
     block = bm.Block(4, 12, 256, bm.BLS12_381_R)
     assert block.register(bm.REG_CAPS) == 4 | 12 << 8 | 24 << 16
