@@ -307,9 +307,11 @@ RTL findings
 ------------
 
 A1 was found by cases with two failing bursts, A2 by synthesis and the
-equivalence check of the reduced top level, and A3 by comparing the
+equivalence check of the reduced top level, A3 by comparing the
 specification, the register header, the CSR block and the model field by
-field.
+field, and A4 and A5 by top-level cases with a failing status write
+behind an in-place job and with the queue disabled while a descriptor
+fetch waited for the read address channel.
 
 .. list-table::
    :header-rows: 1
@@ -361,6 +363,30 @@ field.
        clears ``STATUS.QUEUE_ERROR``, as the CSR block does, and the model
        follows it.
      - ``queue_error_abort_enable``, ``ctrl_abort_with_enable_w16``
+   * - A4
+     - The status write of job k fails while job k+2, a resident transform
+       in place, has written its result. The later jobs were finished
+       without a status, and after ``CTRL.ENABLE`` was set again the queue
+       fetched from ``RING_TAIL`` and ran them again, so job k+2 wrote the
+       transform of its own output and reported DONE.
+     - wrong result
+     - Every job keeps its outcome after a failed status write. The kept
+       status words are written in ring order once ``CTRL.ENABLE`` has been
+       cleared and set again, and the next fetch follows the last of them.
+       No job runs twice.
+     - ``queue_status_kept_w16``, ``queue_status_error``, the command
+       queue proof (``make formal``)
+   * - A5
+     - A descriptor fetch decided while ``CTRL.ENABLE`` was 1 waited behind
+       a data read held by AR ready, and went out after software had
+       cleared ``CTRL.ENABLE`` or written ``CTRL.ABORT``. The job then ran,
+       or ended ABORTED although it had only been queued.
+     - wrong status
+     - The fetch is offered only while the queue is enabled and is
+       withdrawn when the enable falls before the read DMA takes it. No
+       fetch starts later than the cycle after the APB access.
+     - ``queue_disable_fetch_w16``, the command queue proof
+       (``make formal``)
 
 MSM engine review
 -----------------

@@ -422,6 +422,42 @@ Registers
 outstanding. ``STATUS.QUEUE_ERROR`` is set by a queue error and cleared
 when software writes ``CTRL.ENABLE`` to 1.
 
+Events at the ports show in the registers in the cycles below, counted
+from the cycle of the event (cycle 0). A queue error after a failing
+descriptor fetch takes effect at the fetch's last beat, not at its first
+beat with an error response.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Registers
+     - Cycle
+   * - first cycle of a descriptor fetch on the read address channel
+     - ``STATUS.BUSY``, ``STATUS.JOBS``
+     - 0
+   * - B response of a job's status write
+     - ``RING_TAIL``, ``STATUS.BUSY``, ``STATUS.JOBS``
+     - 2
+   * - B response of a job's status write
+     - ``LAST_STATUS``, ``LAST_INDEX``, ``PERF_JOBS``, ``IRQ_STATUS``,
+       ``o_irq``
+     - 3
+   * - last beat of a failing descriptor fetch
+     - ``STATUS.BUSY``, ``STATUS.JOBS``
+     - 2
+   * - last beat of a failing descriptor fetch, or B response of a
+       failing status write
+     - ``CTRL``, ``STATUS.QUEUE_ERROR``, ``QERR_INFO``, ``QERR_ADDR``,
+       ``IRQ_STATUS``, ``o_irq``
+     - 3
+
+A ``RING_HEAD`` write that queues a job to an idle, enabled block starts
+its descriptor fetch on the read address channel in the third cycle after
+the write's access phase, unless a read request already holds the channel.
+Each cycle with ``STATUS.BUSY`` set is added to ``PERF_CYCLES`` one cycle
+later.
+
 ``RING_BASE_LO``, ``RING_BASE_HI`` and ``RING_SIZE`` can be written only
 while ``CTRL.ENABLE`` is 0 and ``STATUS.BUSY`` is 0. Other writes to them
 are ignored. A write to ``RING_SIZE`` also sets ``RING_HEAD``,
@@ -459,17 +495,21 @@ queued by comparing its fetch index with ``RING_HEAD``.
 
 While ``CTRL.ENABLE`` is 1, the block fetches the descriptor at its fetch
 index whenever the ring is not empty at that index and fewer than three
-jobs are in flight. A job is in flight from the first cycle in which its
-descriptor fetch is on the read address channel (``o_axi_arvalid`` high
-with ARID 31) until its status write has completed, and ``STATUS.JOBS``
-and ``STATUS.BUSY`` count it over exactly that time.
+jobs are in flight. Descriptors are fetched one at a time. A job is in
+flight from the first cycle in which its descriptor fetch is on the read
+address channel (``o_axi_arvalid`` high with ARID 31) until the B response
+of its status write. ``STATUS.JOBS`` and ``STATUS.BUSY`` count it from that
+first cycle until the second cycle after the B response, when it leaves
+them.
 
 Clearing ``CTRL.ENABLE`` stops further fetches, and the jobs in flight
-complete normally. A descriptor fetch can still appear on the read
-address channel in the cycle after the APB access that clears
-``CTRL.ENABLE`` or writes ``CTRL.ABORT``, and never later. Such a job is
-in flight, and after an abort it may end as ABORTED. Every later job stays
-queued and runs normally when software sets ``CTRL.ENABLE`` again.
+complete normally. A descriptor fetch can still start on the read address
+channel in the cycle after the APB access that clears ``CTRL.ENABLE`` or
+writes ``CTRL.ABORT``, and no fetch starts later. A fetch that has started
+stays on the channel until ``i_axi_arready``, like every read request.
+Such a job is in flight, and after an abort it may end as ABORTED. Every
+later job stays queued and runs normally when software sets
+``CTRL.ENABLE`` again.
 
 Descriptor format
 -----------------
@@ -726,7 +766,7 @@ block writes the kept status words in ring order, starting with the one
 that failed, and each job then completes like any other, with its
 interrupt bit, ``RING_TAIL``, ``LAST_STATUS`` and ``PERF_JOBS``. The block
 fetches the next descriptor only after the last kept status word has been
-written. No job runs twice. While status words are kept the ring
+written. No job runs twice, and an abort changes no kept outcome. While status words are kept the ring
 registers cannot be written, because ``STATUS.BUSY`` is set, so only a
 reset discards them.
 
@@ -739,7 +779,8 @@ another outcome. ``IRQ_STATUS.QUEUE_ERROR`` is set on a queue error.
 ``o_irq`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set.
 When software clears a bit in the same cycle as the block sets it, the bit
 stays set. ``LAST_STATUS``, ``LAST_INDEX`` and ``PERF_JOBS`` are updated
-together with ``RING_TAIL``.
+for every job that completes, one cycle after ``RING_TAIL`` (section
+Registers).
 
 Memory traffic
 --------------
