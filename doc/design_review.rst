@@ -118,8 +118,8 @@ First review
      - target reading
      - The target is read as the period of back-to-back jobs. The single-job
        latency is reported beside it.
-     - ``perf_l4_o12`` (13,338 cycles for a lone job, listed in the known
-       issues)
+     - ``perf_l4_o12`` (13,294 to 13,365 cycles for a lone job over 26
+       memory stall seeds, listed in the known issues)
    * - R11
      - The full-width multiplier is far above the 40,000 cells that one
        layout run takes.

@@ -317,13 +317,19 @@ three-pass runs were left for lack of time. Where a row was run again
 after the change, its cycle counts and outcomes stayed the same, while
 the synthesis and layout figures moved by up to 2.7% in cells and 178 ps
 in setup slack. The test plan lists each change with its run's wall time.
+The command queue was changed after that, so that jobs behind a failed
+status write keep their outcomes and a descriptor fetch not yet taken is
+withdrawn when the queue is disabled. The rows marked (m) or (p) also
+predate that change. The other rows were measured on it, except those of
+the multiplier, the lane, the twiddle unit and the DMAs, units that the
+change leaves untouched.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
 | period of back-to-back 2^12-point forward jobs, 4 lanes | 6,190 cycles | at most 7,000 | `make test`, case `perf_l4_o12` |
-| one 2^12-point forward job alone, doorbell to status write, 4 lanes | 13,338 cycles | none (see known issues) | `make test`, case `perf_l4_o12` |
+| one 2^12-point forward job alone, doorbell to status write, 4 lanes | 13,338 cycles in the case, 13,294 to 13,365 over 26 memory stall seeds | none (see known issues) | `make test`, case `perf_l4_o12`; the seeds as the test plan's section Performance cases gives |
 | period of back-to-back 2^12-point forward jobs, 2 lanes | 12,328 cycles | none | `make test`, case `perf_l2_o12` |
-| 2^20-point forward four-step job alone, 4 lanes, `LOG_ONCHIP` 12, `FIELD_W` 32 | 2,923,471 cycles, lane utilization 98.6%, butterflies only 89.7% | at least 85% | `make test`, case `fs_perf_2p20` |
+| 2^20-point forward four-step job alone, 4 lanes, `LOG_ONCHIP` 12, `FIELD_W` 32 | 2,923,470 cycles, lane utilization 98.6%, butterflies only 89.7% | at least 85%, which the case checks | `make test`, case `fs_perf_2p20` |
 | the same job at `FIELD_W` 256 | 2,923,586 cycles, lane utilization 98.6%, butterflies only 89.7% | at least 85% | `make test-long-2p20-w256` |
 | 2^20-point inverse coset four-step job alone, `FIELD_W` 32 | 3,187,544 cycles, lane utilization 98.7%, butterflies only 82.2% | none | `make test-long-2p20-coset-perf` |
 | three-pass jobs at `LOG_ONCHIP` 11 and 12, `FIELD_W` 32 (m) | 5 passed, 0 failed; 2^20 points: 3.8 to 5.0 million cycles a job, 2^22 points: 16.5 million (coset) and 20.0 million (natural layout) | none | `make test-long-3pass` |
@@ -339,14 +345,14 @@ in setup slack. The test plan lists each change with its run's wall time.
 | multiplier latency | 34 cycles | at most 36 | `make test-mul` |
 | multiplier, 256 bits, slow corner, 3,125 ps | worst setup slack +671.6 ps, 232,640 cells, 36,450.3 um^2 | no negative slack | `make synth-mul` |
 | lane, 256 bits, slow corner, 3,125 ps | worst setup slack +711.3 ps, 297,966 cells, 46,697 um^2 | no negative slack | `make synth-lane` |
-| full design, 4 lanes, 2^12 scratchpad, slow corner, 3,125 ps | worst setup slack +184.0 ps, total negative slack 0, 1,579,062 cells, 387,068 um^2 | no negative slack | `make synth` |
+| full design, 4 lanes, 2^12 scratchpad, slow corner, 3,125 ps | worst setup slack +136.7 ps, total negative slack 0, 1,578,711 cells, 387,086 um^2 | no negative slack | `make synth` |
 | multiplier, routed | setup +1,039.8 ps, hold +3.0 ps, 258,685 cells, 72,812 um^2 core at 53.2%, no router violation, every net routed | no negative setup or hold slack, no router violation | `make pnr-bnt_mont_mul` |
 | lane, routed | setup +1,010.4 ps, hold +0.2 ps, 331,848 cells, 93,300 um^2 core at 53.4%, no router violation, every net routed | as above | `make pnr-bnt_lane` |
 | twiddle unit, routed | setup +767.8 ps, hold +8.0 ps, 318,658 cells, 135,332 um^2 core, no router violation, every net routed | as above | `make pnr-bnt_twiddle` |
 | read DMA, routed | setup +870.5 ps, hold +14.7 ps, 17,644 cells, no router violation, every net routed | as above | `make pnr` |
 | write DMA, routed | setup +857.8 ps, hold +10.7 ps, 18,751 cells, no router violation, every net routed | as above | `make pnr` |
-| reduced top level, routed | setup +298.8 ps, hold +13.5 ps, 204,611 cells, 112,525 um^2 core, no router violation, every net routed | as above | `make pnr-bnt_top` |
-| equivalence of routed netlists with their RTL | 6 of 6 blocks proved: multiplier (1,063 s on one thread), lane (394 s on one thread), twiddle unit (485 s), read DMA (6 s), write DMA (6 s), reduced top level (328 s, unknown RTL values as don't care) | every block proved | `make equiv`, for the multiplier, the lane, the twiddle unit and the reduced top level `make equiv-bnt_mont_mul`, `make equiv-bnt_lane`, `make equiv-bnt_twiddle` and `make equiv-bnt_top` |
+| reduced top level, routed | setup +368.4 ps, hold +14.4 ps, 206,559 cells, 112,525 um^2 core at 33.5%, no router violation, every net routed | as above | `make pnr-bnt_top` |
+| equivalence of routed netlists with their RTL | 6 of 6 blocks proved: multiplier (1,063 s on one thread), lane (394 s on one thread), twiddle unit (485 s), read DMA (6 s), write DMA (6 s), reduced top level (104 s, unknown RTL values as don't care) | every block proved | `make equiv`, for the multiplier, the lane, the twiddle unit and the reduced top level `make equiv-bnt_mont_mul`, `make equiv-bnt_lane`, `make equiv-bnt_twiddle` and `make equiv-bnt_top` |
 | gate-level cases, routed reduced top level, from X | 4 passed, 0 failed | all pass | `make gls` |
 | gate-level cases, synthesized reduced top level, from X | 4 passed, 0 failed | all pass | `make gls-synth` |
 | line and branch coverage of the NTT engine's RTL | 99.4% lines (2,574 of 2,590), 98.7% branches (1,102 of 1,116) | at least 90% | `make coverage` (`coverage-ntt`) |
@@ -396,8 +402,9 @@ long runs with their wall times in the test plan as well.
 
 ## Known issues
 
-- A lone 2^12-point forward job takes 13,338 cycles from doorbell to status
-  write, so it does not complete within 7,000 cycles. The target is met as
+- A lone 2^12-point forward job takes 13,294 to 13,365 cycles from doorbell
+  to status write over 26 seeds of the memory's random stalls, so it does
+  not complete within 7,000 cycles. The target is met as
   the period of back-to-back jobs (6,190 cycles). A lone job must cross the
   bus twice and build its tables first.
 - The 128x64 register file's own M4 supply rails lie 0.024 um from the
