@@ -1436,7 +1436,10 @@ and the checks of the reduced top level were run again on that RTL, at a
 load average of up to 21. ``make synth`` ran on 2 threads beside ``make
 pnr-bnt_top`` with ``PNR_CORES=4``, then ``make equiv-bnt_top`` ran with
 ``EQUIV_THREADS=2`` beside ``make gls``, and both gate-level targets with
-``GLS_JOBS=3``. The change column compares each result with the figure
+``GLS_JOBS=3``. The release simulations followed at a load average of 7
+to 16. ``make test-long-2p20-w256`` ran first, and beside it the other
+three long targets one at a time, then ``make test-release`` with
+``JOBS=2``. The change column compares each result with the figure
 before the queue change, which for ``make synth`` is the row above.
 
 .. list-table::
@@ -1469,6 +1472,28 @@ before the queue change, which for ``make synth`` is the row above.
      - 4 passed, 0 failed
      - none
      - 37 s, with ``make synth-reduced`` on 2 threads
+   * - ``make test-long-2p20-w256``
+     - ``PERF_CYCLES`` 2,923,585, testbench window 2,923,582 cycles, lane
+       utilization 98.6%, butterflies only 89.7%, passed, 20 checks
+     - ``PERF_CYCLES`` 1 lower, none in the window or the utilization
+     - 5 min 35 s
+   * - ``make test-long-2p20-coset-perf``
+     - ``PERF_CYCLES`` 3,187,543, lane utilization 98.7%, butterflies only
+       82.2%, passed, 19 checks
+     - ``PERF_CYCLES`` 1 lower, none in the utilization
+     - 1 min 21 s
+   * - ``make test-long-2p16-coset-l0-w64``
+     - 424,553 and 424,530 cycles, passed, 25 checks
+     - none
+     - 29 s
+   * - ``make test-long-2p21-coset``
+     - 6,625,829 and 6,622,440 cycles, both jobs DONE, passed, 25 checks
+     - none
+     - 4 min 18 s
+   * - ``make test-release``
+     - 7 passed, 0 failed, 523,678 checks, 490 s of CPU in the runs
+     - none
+     - 2 min 26 s
 
 The worst setup path of ``make synth`` is the APB read from
 ``i_paddr[7]`` to ``o_prdata[0]`` before and after the change, and only
@@ -1482,6 +1507,27 @@ multiplier's ``u_pad_delay`` to the lane's ``u_post_delay``.
 None of the gate-level cases has a failed status write or disables the
 queue while a descriptor fetch waits. On the netlists the new paths of the
 queue are therefore checked by the equivalence proof alone.
+
+The cycles of the performance rows in both tables are ``PERF_CYCLES``. It
+is now 1 lower, because a job is counted from its fetch on the read
+address channel and no longer from the fetch decision, which came one
+cycle earlier in these jobs. The testbench's own figures are unchanged.
+They are the cycles from each ``RING_HEAD`` write to the status write, and
+the window of the utilization check, which runs from the handshake of the
+descriptor fetch to that of the status write response. The same two
+targets on the RTL before the change gave ``PERF_CYCLES`` 2,923,586 and
+3,187,544 again, with the same testbench figures. Lane utilization is
+``PERF_LANE_OPS`` over four lanes, and butterflies only leaves out
+``PERF_SCALE_OPS``. For the 2^20-point job at 256 bits both figures are
+taken over the testbench window, and for the coset job, which has no
+utilization check, over ``PERF_CYCLES``.
+
+``make test-release`` on the RTL before the change, run again beside these
+runs, passed the same checks in every case and printed the same cycle
+figures. The simulator runs at its default thread count, and ``make
+test-release`` took about 3.4 cores on average with ``JOBS=2``. The
+machine was less loaded than for the first table, and the wall times are
+far shorter.
 
 Simulator speed
 ~~~~~~~~~~~~~~~
