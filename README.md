@@ -330,8 +330,8 @@ change leaves untouched.
 | one 2^12-point forward job alone, doorbell to status write, 4 lanes | 13,338 cycles in the case, 13,294 to 13,365 over 26 memory stall seeds | none (see known issues) | `make test`, case `perf_l4_o12`; the seeds as the test plan's section Performance cases gives |
 | period of back-to-back 2^12-point forward jobs, 2 lanes | 12,328 cycles | none | `make test`, case `perf_l2_o12` |
 | 2^20-point forward four-step job alone, 4 lanes, `LOG_ONCHIP` 12, `FIELD_W` 32 | 2,923,470 cycles, lane utilization 98.6%, butterflies only 89.7% | at least 85%, which the case checks | `make test`, case `fs_perf_2p20` |
-| the same job at `FIELD_W` 256 | 2,923,586 cycles, lane utilization 98.6%, butterflies only 89.7% | at least 85% | `make test-long-2p20-w256` |
-| 2^20-point inverse coset four-step job alone, `FIELD_W` 32 | 3,187,544 cycles, lane utilization 98.7%, butterflies only 82.2% | none | `make test-long-2p20-coset-perf` |
+| the same job at `FIELD_W` 256 | 2,923,585 cycles, lane utilization 98.6%, butterflies only 89.7% | at least 85% | `make test-long-2p20-w256` |
+| 2^20-point inverse coset four-step job alone, `FIELD_W` 32 | 3,187,543 cycles, lane utilization 98.7%, butterflies only 82.2% | none | `make test-long-2p20-coset-perf` |
 | three-pass jobs at `LOG_ONCHIP` 11 and 12, `FIELD_W` 32 (m) | 5 passed, 0 failed; 2^20 points: 3.8 to 5.0 million cycles a job, 2^22 points: 16.5 million (coset) and 20.0 million (natural layout) | none | `make test-long-3pass` |
 | 2^16-point inverse coset job in natural layout and its round trip, `FIELD_W` 64 | 424,553 and 424,530 cycles, passed | none | `make test-long-2p16-coset-l0-w64` |
 | 2^21-point inverse coset job, then a forward coset round trip in place, `FIELD_W` 32 | 6,625,829 and 6,622,440 cycles, DONE, sampled outputs equal to direct evaluation, the round trip returns the input | none | `make test-long-2p21-coset` |
