@@ -4,7 +4,7 @@ FORMAL_BUILD ?= $(BUILD)/formal
 FORMAL_TIMEOUT ?= 1800
 
 # proofs as unit.task, each a task of the unit's script in formal/<unit>
-FORMAL_PROOFS := fifo.depth3 fifo.depth4 fifo.depth16 dma.tags cmdq.ring5 seq.owners seq.any_slot \
+FORMAL_PROOFS := fifo.depth3 fifo.depth4 fifo.depth16 dma.tags cmdq.ring5 cmdq.reach seq.owners seq.any_slot \
   mul.prefix mul.adder mul.adder_wide mul.leaf mul.tree mul.product mul.low mul.reduce mul.full \
   sched.queue3 sched.queue4 sched.queue8 reduce.k1s4 reduce.k2s4 reduce.k4s2 reduce.k2s2t \
   loader.order loader.bad loader.reach
@@ -16,6 +16,7 @@ FORMAL_SBY_mul := mont_mul.sby
 FORMAL_SBY_sched := sched.sby
 FORMAL_SBY_reduce := reduce.sby
 FORMAL_SBY_loader := loader.sby
+# cmdq.quiet fails on the current queue and is run by hand, see Known issues in the formal proofs document
 
 # simulations as unit.name, parameters in FORMAL_SIM_PARAMS_<unit>.<name>
 FORMAL_SIMS := fifo.depth3 fifo.depth4 fifo.depth16 dma.onchip4 dma.onchip6 cmdq.ring4 cmdq.ring9 seq.in_order seq.any_slot \

@@ -21,10 +21,22 @@ module bnt_cmd_queue_formal
     input  logic [         1:0] i_result_code,
     input  logic                i_swr_ready,
     input  logic                i_swr_done_go,
+    input  logic                i_swr_err,
+    input  logic                i_swr_decerr,
     output logic                o_rst_n,
     output logic                o_ok_order,
     output logic                o_ok_status,
-    output logic                o_ok_in_flight
+    output logic                o_ok_in_flight,
+    output logic                o_ok_jobs,
+    output logic                o_ok_dispatch,
+    output logic                o_ok_rewrite,
+    output logic                o_ok_held,
+    output logic                o_ok_fetch_order,
+    output logic                o_ok_fetch_enable,
+    output logic                o_ok_fetch_held,
+    output logic                o_ok_fetch_quiet,
+    output logic                o_rewritten,
+    output logic                o_fetch_resumed
 );
 
   localparam logic [AXI_ADDR_W-1:0] RING_BASE = 64'h1000;
@@ -62,6 +74,7 @@ module bnt_cmd_queue_formal
   logic [AXI_ADDR_W-1:0] swr_addr;
   logic [95:0] swr_data;
   logic swr_done_valid;
+  logic [1:0] swr_done_resp;
 
   // software ring, descriptor memory, sequencer and status write port
   logic [RING_IDX_W-1:0] head_r;
@@ -74,7 +87,11 @@ module bnt_cmd_queue_formal
   logic [JOB_SLOTS-1:0][RING_IDX_W-1:0] running_index_r;
   logic swr_fire;
   logic swr_owed_r;
+  logic swr_ok;
+  logic swr_fail;
   logic desc_fail;
+  logic queue_enable;
+  logic qerr_seen_r;
 
   // reference ring order
   logic [RING_IDX_W-1:0] expect_r;
@@ -82,6 +99,22 @@ module bnt_cmd_queue_formal
   status_code_e written_code;
   logic own_code;
   int unsigned running_count;
+  logic [RING_IDX_W-1:0] fetch_expect_r;
+  logic [RING_IDX_W-1:0] fetch_index;
+  logic [RING_IDX_W-1:0] dispatch_index;
+  logic [RING_IDX_W-1:0] last_dispatch_r;
+  logic [RING_SIZE-1:0] unreported_r;
+  logic [95:0] swr_word_r;
+  logic [95:0] failed_word_r;
+  logic retry_r;
+  logic held_r;
+  logic armed_r;
+  logic kept_r;
+  logic kept_low_r;
+  logic kept;
+  logic enable_prev_r;
+  logic rewrite_r;
+  logic resumed_r;
 
   // a reset of RESET_CYCLES at the start
   // simulation needs more than one cycle because the unit's own assertions take a reset that
@@ -93,6 +126,12 @@ module bnt_cmd_queue_formal
 
   function automatic logic [RING_IDX_W-1:0] ring_next(input logic [RING_IDX_W-1:0] index);
     return (index == RING_IDX_W'(RING_SIZE - 1)) ? '0 : index + 1'b1;
+  endfunction
+
+  // distance from the oldest entry without an OKAY status
+  function automatic logic [RING_IDX_W-1:0] ring_distance(input logic [RING_IDX_W-1:0] index,
+                                                          input logic [RING_IDX_W-1:0] oldest);
+    return (index >= oldest) ? index - oldest : index + RING_IDX_W'(RING_SIZE) - oldest;
   endfunction
 
   // software appends while the ring has room, one slot is kept empty
@@ -166,9 +205,21 @@ module bnt_cmd_queue_formal
     end
   end
 
-  // status writes always succeed, each answered once
+  // status writes answered once each, with OKAY, SLVERR or DECERR
   assign swr_fire = swr_valid && i_swr_ready;
   assign swr_done_valid = swr_owed_r && i_swr_done_go;
+  assign swr_done_resp = !i_swr_err ? AXI_RESP_OKAY :
+      i_swr_decerr ? AXI_RESP_DECERR : AXI_RESP_SLVERR;
+  assign swr_ok = swr_done_valid && !i_swr_err;
+  assign swr_fail = swr_done_valid && i_swr_err;
+
+  // the register block clears CTRL.ENABLE in the cycle after o_qerr_valid, so the enable is
+  // held low there and is free in every other cycle
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) qerr_seen_r <= 1'b0;
+    else qerr_seen_r <= qerr_valid;
+  end
+  assign queue_enable = i_enable && !qerr_seen_r;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) swr_owed_r <= 1'b0;
@@ -184,7 +235,7 @@ module bnt_cmd_queue_formal
   ) u_dut (
       .i_clk            (i_clk),
       .i_rst_n          (rst_n),
-      .i_enable         (i_enable),
+      .i_enable         (queue_enable),
       .i_abort          (i_abort),
       .i_ring_reset     (1'b0),
       .i_ring_base      (RING_BASE),
@@ -221,19 +272,84 @@ module bnt_cmd_queue_formal
       .o_swr_data       (swr_data),
       .i_swr_ready      (i_swr_ready),
       .i_swr_done_valid (swr_done_valid),
-      .i_swr_done_resp  (AXI_RESP_OKAY)
+      .i_swr_done_resp  (swr_done_resp)
   );
 
-  // every status write goes to the next ring entry, and a job is in flight from its
-  // descriptor fetch until its status write
+  // ring order of status writes, jobs in flight
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
       expect_r    <= '0;
       in_flight_r <= '0;
     end else begin
-      if (swr_fire) expect_r <= ring_next(expect_r);
+      if (swr_ok) expect_r <= ring_next(expect_r);
       in_flight_r <= in_flight_r + FLIGHT_W'(dfetch_fire) - FLIGHT_W'(desc_fail) -
-          FLIGHT_W'(swr_fire);
+          FLIGHT_W'(swr_ok);
+    end
+  end
+
+  // ring order of descriptor fetches, a failed descriptor is fetched again
+  assign fetch_index = RING_IDX_W'((dfetch_addr - RING_BASE) >> DESC_SHIFT);
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) fetch_expect_r <= '0;
+    else if (desc_fail) fetch_expect_r <= desc_index_r;
+    else if (dfetch_fire) fetch_expect_r <= ring_next(fetch_expect_r);
+  end
+
+  // jobs handed to the sequencer without an OKAY status yet
+  assign dispatch_index = RING_IDX_W'(job.desc.src >> INDEX_SHIFT);
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      unreported_r <= '0;
+      last_dispatch_r <= '0;
+    end else begin
+      if (swr_ok) unreported_r[expect_r] <= 1'b0;
+      if (job_fire) begin
+        unreported_r[dispatch_index] <= 1'b1;
+        last_dispatch_r <= dispatch_index;
+      end
+    end
+  end
+
+  // after a failed status write the word is written again unchanged, no status write starts
+  // before the enable has been low and high again, and no fetch is offered from the first
+  // cycle with the enable low until every kept word is written
+  always_ff @(posedge i_clk) begin
+    if (swr_fire) swr_word_r <= swr_data;
+    if (swr_fail) failed_word_r <= swr_word_r;
+  end
+
+  assign kept = kept_r && in_flight_r != 0;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      retry_r <= 1'b0;
+      held_r <= 1'b0;
+      armed_r <= 1'b0;
+      kept_r <= 1'b0;
+      kept_low_r <= 1'b0;
+      enable_prev_r <= 1'b0;
+      rewrite_r <= 1'b0;
+      resumed_r <= 1'b0;
+    end else begin
+      if (swr_fire) retry_r <= 1'b0;
+      if (swr_fail) retry_r <= 1'b1;
+
+      if (held_r && !queue_enable) armed_r <= 1'b1;
+      if (armed_r && queue_enable) begin
+        held_r  <= 1'b0;
+        armed_r <= 1'b0;
+      end
+      if (swr_fail) held_r <= 1'b1;
+
+      kept_r <= swr_fail || kept;
+      kept_low_r <= kept && (kept_low_r || !queue_enable);
+      enable_prev_r <= queue_enable;
+
+      // reach of a second write and of the first fetch after it
+      if (swr_fire) rewrite_r <= retry_r;
+      if (kept_r && !kept) resumed_r <= 1'b1;
     end
   end
 
@@ -248,5 +364,20 @@ module bnt_cmd_queue_formal
   assign running_count = $countones(running_r);
   assign o_ok_in_flight = !rst_n || ((in_flight_r <= FLIGHT_W'(JOBS_IN_FLIGHT)) &&
       (jobs <= 3'(JOBS_IN_FLIGHT)) && (running_count <= JOBS_IN_FLIGHT));
+  assign o_ok_jobs = !rst_n || ((jobs == in_flight_r) &&
+      (busy == (in_flight_r != 0 || swr_valid || swr_owed_r)));
+  assign o_ok_dispatch = !rst_n || !job_fire ||
+      ((ring_distance(dispatch_index, expect_r) < ring_distance(head_r, expect_r)) &&
+       !unreported_r[dispatch_index] && (!unreported_r[last_dispatch_r] ||
+       ring_distance(dispatch_index, expect_r) > ring_distance(last_dispatch_r, expect_r)));
+  assign o_ok_rewrite = !rst_n || !swr_fire || !retry_r || (swr_data == failed_word_r);
+  assign o_ok_held = !rst_n || !(swr_valid && held_r);
+  assign o_ok_fetch_order = !rst_n || !dfetch_fire ||
+      ((fetch_index == fetch_expect_r) && (fetch_expect_r != head_r));
+  assign o_ok_fetch_enable = !rst_n || !dfetch_valid || (queue_enable && enable_prev_r);
+  assign o_ok_fetch_held = !rst_n || !(dfetch_valid && kept && kept_low_r);
+  assign o_ok_fetch_quiet = !rst_n || !(dfetch_fire && kept);
+  assign o_rewritten = rst_n && swr_ok && rewrite_r;
+  assign o_fetch_resumed = rst_n && dfetch_fire && resumed_r;
 
 endmodule

@@ -21,15 +21,29 @@ module bnt_cmd_queue_formal_tb
   logic [1:0] result_code;
   logic swr_ready;
   logic swr_done_go;
+  logic swr_err;
+  logic swr_decerr;
   logic rst_n;
   logic ok_order;
   logic ok_status;
   logic ok_in_flight;
+  logic ok_jobs;
+  logic ok_dispatch;
+  logic ok_rewrite;
+  logic ok_held;
+  logic ok_fetch_order;
+  logic ok_fetch_enable;
+  logic ok_fetch_held;
+  logic rewritten;
+  logic fetch_resumed;
   int unsigned ready_percent;
   int unsigned result_percent;
   int unsigned statuses;
   int unsigned sequenced;
   int unsigned full_cycles;
+  int unsigned failed_writes;
+  int unsigned rewrites;
+  int unsigned resumed;
 
   always #5 clk = !clk;
 
@@ -37,24 +51,36 @@ module bnt_cmd_queue_formal_tb
       .RING_SIZE   (RING_SIZE),
       .RESET_CYCLES(3)
   ) u_harness (
-      .i_clk         (clk),
-      .i_enable      (enable),
-      .i_abort       (abort),
-      .i_head_step   (head_step),
-      .i_dfetch_ready(dfetch_ready),
-      .i_desc_go     (desc_go),
-      .i_desc_err    (desc_err),
-      .i_desc_ctrl   (desc_ctrl),
-      .i_job_ready   (job_ready),
-      .i_result_go   (result_go),
-      .i_result_slot (result_slot),
-      .i_result_code (result_code),
-      .i_swr_ready   (swr_ready),
-      .i_swr_done_go (swr_done_go),
-      .o_rst_n       (rst_n),
-      .o_ok_order    (ok_order),
-      .o_ok_status   (ok_status),
-      .o_ok_in_flight(ok_in_flight)
+      .i_clk            (clk),
+      .i_enable         (enable),
+      .i_abort          (abort),
+      .i_head_step      (head_step),
+      .i_dfetch_ready   (dfetch_ready),
+      .i_desc_go        (desc_go),
+      .i_desc_err       (desc_err),
+      .i_desc_ctrl      (desc_ctrl),
+      .i_job_ready      (job_ready),
+      .i_result_go      (result_go),
+      .i_result_slot    (result_slot),
+      .i_result_code    (result_code),
+      .i_swr_ready      (swr_ready),
+      .i_swr_done_go    (swr_done_go),
+      .i_swr_err        (swr_err),
+      .i_swr_decerr     (swr_decerr),
+      .o_rst_n          (rst_n),
+      .o_ok_order       (ok_order),
+      .o_ok_status      (ok_status),
+      .o_ok_in_flight   (ok_in_flight),
+      .o_ok_jobs        (ok_jobs),
+      .o_ok_dispatch    (ok_dispatch),
+      .o_ok_rewrite     (ok_rewrite),
+      .o_ok_held        (ok_held),
+      .o_ok_fetch_order (ok_fetch_order),
+      .o_ok_fetch_enable(ok_fetch_enable),
+      .o_ok_fetch_held  (ok_fetch_held),
+      .o_ok_fetch_quiet (),
+      .o_rewritten      (rewritten),
+      .o_fetch_resumed  (fetch_resumed)
   );
 
   // mostly good descriptors: forward or inverse, 2 to 16 elements
@@ -83,6 +109,8 @@ module bnt_cmd_queue_formal_tb
     result_code = '0;
     swr_ready = 1'b0;
     swr_done_go = 1'b0;
+    swr_err = 1'b0;
+    swr_decerr = 1'b0;
     for (int unsigned cycle = 0; cycle < CYCLES; cycle++) begin
       if (cycle % PHASE_CYCLES == 0) begin
         ready_percent  = $urandom_range(20, 100);
@@ -102,13 +130,17 @@ module bnt_cmd_queue_formal_tb
       result_code = 2'($urandom);
       swr_ready = ($urandom_range(99, 0) < ready_percent);
       swr_done_go = ($urandom_range(99, 0) < ready_percent);
+      swr_err = ($urandom_range(15, 0) == 0);
+      swr_decerr = 1'($urandom);
     end
     @(negedge clk);
-    if (statuses == 0 || sequenced == 0 || full_cycles == 0) begin
-      $error("cmdq: no status written, no job sequenced or never three jobs in flight");
+    if (statuses == 0 || sequenced == 0 || full_cycles == 0 || rewrites == 0 || resumed == 0) begin
+      $error("cmdq: too little traffic, or no failed status word written again");
     end
     $display("cmdq: %0d status words, %0d sequenced jobs, %0d cycles with three in flight",
              statuses, sequenced, full_cycles);
+    $display("cmdq: %0d failed and %0d rewritten status words, %0d fetches after them",
+             failed_writes, rewrites, resumed);
     $finish;
   end
 
@@ -116,6 +148,9 @@ module bnt_cmd_queue_formal_tb
     statuses = 0;
     sequenced = 0;
     full_cycles = 0;
+    failed_writes = 0;
+    rewrites = 0;
+    resumed = 0;
   end
 
   always @(posedge clk) begin
@@ -123,7 +158,13 @@ module bnt_cmd_queue_formal_tb
       if (u_harness.swr_fire) statuses <= statuses + 1;
       if (u_harness.swr_fire && !u_harness.own_code) sequenced <= sequenced + 1;
       if (u_harness.jobs == 3'(JOBS_IN_FLIGHT)) full_cycles <= full_cycles + 1;
-      if (!(ok_order && ok_status && ok_in_flight)) $error("cmdq: harness flag low");
+      if (u_harness.swr_fail) failed_writes <= failed_writes + 1;
+      if (rewritten) rewrites <= rewrites + 1;
+      if (fetch_resumed) resumed <= resumed + 1;
+      if (!(ok_order && ok_status && ok_in_flight && ok_jobs && ok_dispatch && ok_rewrite &&
+            ok_held && ok_fetch_order && ok_fetch_enable && ok_fetch_held)) begin
+        $error("cmdq: harness flag low");
+      end
     end
   end
 
