@@ -88,8 +88,10 @@ reset, the reset cycle included.
      - bounded, depth 24
      - smtbmc bitwuzla
      - ``dma_progress``
-   * - ``cmdq_order``: every status write goes to the next ring entry in
-       order, and only to an entry that software has appended
+   * - ``cmdq_order``: every status write goes to the oldest ring entry
+       without an OKAY status, and only to an entry that software has
+       appended. A status word whose write failed is therefore written
+       again, at its own entry, before any later one
      - ``bnt_cmd_queue``, ``LOG_ONCHIP`` 4, ``FIELD_W`` 16, ring of 5
      - bounded, depth 28
      - smtbmc bitwuzla
@@ -101,12 +103,63 @@ reset, the reset cycle included.
      - smtbmc bitwuzla
      - ``cmdq_status``
    * - ``cmdq_in_flight``: at most three jobs between descriptor fetch and
-       status write, at most three reported by ``o_jobs`` and at most three
-       with the sequencer
+       OKAY status write, at most three reported by ``o_jobs`` and at most
+       three with the sequencer
      - ``bnt_cmd_queue``, ring of 5
      - bounded, depth 28
      - smtbmc bitwuzla
      - ``cmdq_in_flight``
+   * - ``cmdq_jobs``: ``o_jobs`` equals the number of jobs counted from the
+       cycle after their fetch handshake (``o_dfetch_valid`` and
+       ``i_dfetch_ready``) until their OKAY status write, less failed
+       fetches, and ``o_busy`` is high exactly when that number is not zero
+       or a status write is offered or not yet answered
+     - ``bnt_cmd_queue``, ring of 5
+     - bounded, depth 28
+     - smtbmc bitwuzla
+     - ``cmdq_jobs``
+   * - ``cmdq_dispatch``: a job handed to the sequencer is for an appended
+       entry, never for an entry whose last job handed over has no OKAY
+       status yet, and further along the ring than the job handed over
+       before it while that one has none. No entry is handed over twice and
+       jobs leave in ring order
+     - ``bnt_cmd_queue``, ring of 5
+     - bounded, depth 28
+     - smtbmc bitwuzla
+     - ``cmdq_dispatch``
+   * - ``cmdq_rewrite``: after a failed status write the next status write
+       carries the same word
+     - ``bnt_cmd_queue``, ring of 5
+     - bounded, depth 28
+     - smtbmc bitwuzla
+     - ``cmdq_rewrite``
+   * - ``cmdq_held``: after a failed status write no status write is
+       offered until the enable has been low and then high again
+     - ``bnt_cmd_queue``, ring of 5
+     - bounded, depth 28
+     - smtbmc bitwuzla
+     - ``cmdq_held``
+   * - ``cmdq_fetch_order``: every fetch handshake is for the entry after
+       the one last taken, or for the same entry again after its fetch
+       failed, and only for an appended entry
+     - ``bnt_cmd_queue``, ring of 5
+     - bounded, depth 28
+     - smtbmc bitwuzla
+     - ``cmdq_fetch_order``
+   * - ``cmdq_fetch_enable``: ``o_dfetch_valid`` is high only while the
+       enable is high and was high in the cycle before, so a fetch not
+       taken before the enable falls is never offered after it
+     - ``bnt_cmd_queue``, ring of 5
+     - bounded, depth 28
+     - smtbmc bitwuzla
+     - ``cmdq_fetch_enable``, ``cmdq_fetch_enable_past``
+   * - ``cmdq_fetch_held``: after a failed status write, from the first
+       cycle with the enable low, no fetch is offered until every job in
+       flight has its OKAY status write
+     - ``bnt_cmd_queue``, ring of 5
+     - bounded, depth 28
+     - smtbmc bitwuzla
+     - ``cmdq_fetch_held``
    * - ``seq_scratchpad``: a load never takes a scratchpad buffer that
        another job holds, and every compute and store uses the buffer its
        own job loaded
@@ -218,8 +271,41 @@ reset, the reset cycle included.
        ``loader_stop_at_bad``, ``loader_done_clean``
 
 In the command queue harness a fourth job in flight first becomes possible
-at step 25 (found with the deliberate bug below), so the bound of 28 covers
-states with three jobs in flight but only a few cycles of them.
+at step 26 (found with the deliberate bug below), so the bound of 28
+covers states with three jobs in flight but only a few cycles of them. The
+``cmdq.reach`` task searches the same 28 steps for two covers. The first
+OKAY answer to a status word written a second time (``cmdq_rewritten``) is
+reached at step 18, after a failed status write, the enable low and high
+again and the second write. The first fetch after the kept status words
+have all been written (``cmdq_fetch_resumed``) is reached at step 21.
+
+The command queue as it was before failed status words were kept and
+unsent fetches were withdrawn fails the proof as below, each property at
+its first failure in one run with ``smtbmc --keep-going``. ``cmdq_order``,
+``cmdq_status``, ``cmdq_in_flight`` and ``cmdq_held`` hold on it to depth
+28. That queue dropped the later status words and fetched their jobs
+again, so it wrote no status word early or out of order. ``cmdq_held``
+fails on the deliberate bug below that resumes status writes without the
+enable falling. In simulation the earlier queue fires every twin except
+``cmdq_order``, ``cmdq_status`` and ``cmdq_held``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - First failure on the earlier queue
+   * - ``cmdq_jobs``
+     - step 4
+   * - ``cmdq_fetch_enable``
+     - step 4
+   * - ``cmdq_fetch_held``
+     - step 14
+   * - ``cmdq_fetch_order``
+     - step 16, entry 0 fetched again after its status write failed
+   * - ``cmdq_dispatch``
+     - step 22, entry 0 handed to the sequencer a second time
+   * - ``cmdq_rewrite``
+     - step 23
 
 At ``DEPTH`` 16 the FIFO properties are proved together with
 ``fifo_state``, which makes them inductive, so k-induction closes at a
@@ -487,8 +573,11 @@ Descriptor fetches are answered with two beats, either of which may carry
 SLVERR. The ring index is placed in the descriptor's source and destination
 and the control word is free, so bad descriptors are mixed in. The
 sequencer takes jobs at any time and returns the results of running jobs in
-any order, with the ring index in the result's index field. ``i_enable`` and
-``i_abort`` are free, and status writes always end with OKAY.
+any order, with the ring index in the result's index field. Every status
+write is answered once, with OKAY, SLVERR or DECERR chosen freely.
+``i_abort`` is free, and so is ``i_enable`` except in the cycle after
+``o_qerr_valid``, where it is held low because the register block clears
+``CTRL.ENABLE`` there.
 
 The sequencer receives resident jobs of every kind with free wait masks.
 The ``owners`` task gives slots in job order, as the command queue hands
@@ -545,7 +634,9 @@ average of about 45, and their CPU time is the user time that
 and ``loader.reach`` take 118 and 141. The loader rows are from the loader
 that registers its release readiness a cycle ahead. The row of ``seq.owners`` is from a later run of ``make
 formal-long`` on the current RTL, beside a synthesis, with a load average
-of 20 to 40.
+of 20 to 40. The command queue rows are from runs after failed status
+writes entered its harness, one proof at a time with a load average of 8
+to 13.
 
 .. list-table::
    :header-rows: 1
@@ -568,8 +659,12 @@ of 20 to 40.
      - 49
    * - ``cmdq.ring5``
      - bounded, depth 28
-     - 424
-     - 116
+     - 149
+     - 147
+   * - ``cmdq.reach``
+     - cover, depth 28
+     - 34
+     - 32
    * - ``seq.any_slot``
      - bounded, depth 16
      - 327
@@ -688,12 +783,26 @@ project.
      - ``dma_unique`` fails at step 5
    * - ``bnt_cmd_queue``
      - ring tail advanced when a status write starts instead of when it ends
-     - ``cmdq_order``
-     - ``cmdq_order`` fails at step 12
+     - ``cmdq_order``, ``cmdq_status``, ``cmdq_dispatch``,
+       ``cmdq_fetch_order``
+     - ``cmdq_order`` fails at step 12, ``cmdq_dispatch`` at 16 and
+       ``cmdq_fetch_order`` at 21
    * - ``bnt_cmd_queue``
      - fetch allowed with three jobs in flight
-     - ``cmdq_in_flight``
-     - ``cmdq_in_flight`` fails at step 25
+     - ``cmdq_in_flight`` (ring of 9, a ring of 4 holds at most three jobs)
+     - ``cmdq_in_flight`` fails at step 26
+   * - ``bnt_cmd_queue``
+     - status writes resumed after a failed one without waiting for the
+       enable to fall
+     - ``cmdq_held``
+     - ``cmdq_held`` fails at step 15, the others hold to depth 28
+   * - ``bnt_cmd_queue``
+     - fetching resumed from the tail once the enable is back, before the
+       kept status words are written
+     - ``cmdq_fetch_order``, ``cmdq_fetch_held``, ``cmdq_dispatch``,
+       ``cmdq_status``, and ``cmdq_order`` in the ring of 4
+     - ``cmdq_fetch_order`` fails at step 17, ``cmdq_fetch_held`` at 18,
+       ``cmdq_dispatch`` at 22, ``cmdq_order`` and ``cmdq_status`` at 25
    * - ``bnt_seq``
      - load issued without checking that the next scratchpad buffer is free
      - ``seq_sp_take``, ``seq_sp_compute``, ``seq_sp_store``
@@ -807,9 +916,28 @@ Known issues
 * ``bnt_prefix_adder`` does not elaborate at ``WIDTH`` 1. No adder in the
   design has a chunk of one bit, so ``mul.prefix`` starts at 2.
 
-* Status write errors and ``i_ring_reset`` are outside the command queue
-  environment, because a failed status write makes its job run again and
-  write its status a second time.
+* ``i_ring_reset`` is outside the command queue environment and is held
+  low.
+
+* The command queue can take a descriptor fetch in the cycle after a
+  failed status write, and ``cmdq_fetch_quiet`` (no fetch handshake from
+  that cycle until every job in flight has its OKAY status write) fails at
+  step 13 in ``make formal-proof-cmdq.quiet``. The fetch is decided in the
+  cycle of the failed response, while fetching is still allowed, and the
+  read DMA takes it in the next cycle, together with ``o_qerr_valid`` and
+  before the enable falls. The job counts in flight and its status is kept
+  and written after the others, and the other properties hold, but the
+  interface specification (Abort and queue errors) says that the next
+  descriptor is fetched only after the last kept status word has been
+  written. For this reason ``cmdq_fetch_held`` starts at the first cycle
+  with the enable low. ``cmdq.quiet`` is not in ``FORMAL_PROOFS`` and
+  ``cmdq_fetch_quiet`` has no twin in simulation.
+
+* The bound of 28 reaches the OKAY of a status word written again at step
+  18 and the first fetch after it at step 21 (``cmdq.reach``), so only
+  short failures and recoveries are proved. Longer ones, such as a second
+  failed write of the same word, are left to the random simulation, which
+  counts failed and rewritten status words but not their combinations.
 
 * ``loader.bad`` is bounded at depth 16, which reaches only the first two
   items of a pass (``loader.reach``), so the report of the lowest
