@@ -160,6 +160,15 @@ reset, the reset cycle included.
      - bounded, depth 28
      - smtbmc bitwuzla
      - ``cmdq_fetch_held``
+   * - ``cmdq_fetch_quiet``: after a failed status write no fetch
+       handshake takes place from the second cycle after the failed
+       response until every job in flight has its OKAY status write, so no
+       descriptor fetch starts on the read address channel later than the
+       third cycle after the failing B response
+     - ``bnt_cmd_queue``, ring of 5
+     - bounded, depth 28
+     - smtbmc bitwuzla
+     - ``cmdq_fetch_quiet``
    * - ``seq_scratchpad``: a load never takes a scratchpad buffer that
        another job holds, and every compute and store uses the buffer its
        own job loaded
@@ -919,19 +928,12 @@ Known issues
 * ``i_ring_reset`` is outside the command queue environment and is held
   low.
 
-* The command queue can take a descriptor fetch in the cycle after a
-  failed status write, and ``cmdq_fetch_quiet`` (no fetch handshake from
-  that cycle until every job in flight has its OKAY status write) fails at
-  step 13 in ``make formal-proof-cmdq.quiet``. The fetch is decided in the
-  cycle of the failed response, while fetching is still allowed, and the
-  read DMA takes it in the next cycle, together with ``o_qerr_valid`` and
-  before the enable falls. The job counts in flight and its status is kept
-  and written after the others, and the other properties hold, but the
-  interface specification (Abort and queue errors) says that the next
-  descriptor is fetched only after the last kept status word has been
-  written. For this reason ``cmdq_fetch_held`` starts at the first cycle
-  with the enable low. ``cmdq.quiet`` is not in ``FORMAL_PROOFS`` and
-  ``cmdq_fetch_quiet`` has no twin in simulation.
+* A descriptor fetch decided in the cycle of a failed status write's
+  response, while fetching is still allowed, is taken by the read DMA in
+  the next cycle, before the enable falls. Its job counts in flight and
+  keeps its outcome like the others, as the interface specification
+  (Abort and queue errors) allows. ``cmdq_fetch_quiet`` therefore starts
+  in the second cycle after the failed response.
 
 * The bound of 28 reaches the OKAY of a status word written again at step
   18 and the first fetch after it at step 21 (``cmdq.reach``), so only

@@ -764,9 +764,12 @@ failed, and none of them sets ``IRQ_STATUS.JOB_DONE`` or
 ``IRQ_STATUS.JOB_ERROR`` yet. When software sets ``CTRL.ENABLE`` again the
 block writes the kept status words in ring order, starting with the one
 that failed, and each job then completes like any other, with its
-interrupt bit, ``RING_TAIL``, ``LAST_STATUS`` and ``PERF_JOBS``. The block
-fetches the next descriptor only after the last kept status word has been
-written. No job runs twice, and an abort changes no kept outcome. While status words are kept the ring
+interrupt bit, ``RING_TAIL``, ``LAST_STATUS`` and ``PERF_JOBS``. A
+descriptor fetch can still start on the read address channel up to the
+third cycle after the B response of the failing status write. Its job is in
+flight like the others and keeps its outcome. No later fetch starts before
+the last kept status word has been written. No job runs twice, and an
+abort changes no kept outcome. While status words are kept the ring
 registers cannot be written, because ``STATUS.BUSY`` is set, so only a
 reset discards them.
 

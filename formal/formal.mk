@@ -16,7 +16,6 @@ FORMAL_SBY_mul := mont_mul.sby
 FORMAL_SBY_sched := sched.sby
 FORMAL_SBY_reduce := reduce.sby
 FORMAL_SBY_loader := loader.sby
-# cmdq.quiet fails on the current queue and is run by hand, see Known issues in the formal proofs document
 
 # simulations as unit.name, parameters in FORMAL_SIM_PARAMS_<unit>.<name>
 FORMAL_SIMS := fifo.depth3 fifo.depth4 fifo.depth16 dma.onchip4 dma.onchip6 cmdq.ring4 cmdq.ring9 seq.in_order seq.any_slot \

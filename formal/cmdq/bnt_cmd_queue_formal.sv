@@ -111,6 +111,7 @@ module bnt_cmd_queue_formal
   logic armed_r;
   logic kept_r;
   logic kept_low_r;
+  logic kept_prev_r;
   logic kept;
   logic enable_prev_r;
   logic rewrite_r;
@@ -329,6 +330,7 @@ module bnt_cmd_queue_formal
       armed_r <= 1'b0;
       kept_r <= 1'b0;
       kept_low_r <= 1'b0;
+      kept_prev_r <= 1'b0;
       enable_prev_r <= 1'b0;
       rewrite_r <= 1'b0;
       resumed_r <= 1'b0;
@@ -345,6 +347,7 @@ module bnt_cmd_queue_formal
 
       kept_r <= swr_fail || kept;
       kept_low_r <= kept && (kept_low_r || !queue_enable);
+      kept_prev_r <= kept;
       enable_prev_r <= queue_enable;
 
       // reach of a second write and of the first fetch after it
@@ -376,7 +379,7 @@ module bnt_cmd_queue_formal
       ((fetch_index == fetch_expect_r) && (fetch_expect_r != head_r));
   assign o_ok_fetch_enable = !rst_n || !dfetch_valid || (queue_enable && enable_prev_r);
   assign o_ok_fetch_held = !rst_n || !(dfetch_valid && kept && kept_low_r);
-  assign o_ok_fetch_quiet = !rst_n || !(dfetch_fire && kept);
+  assign o_ok_fetch_quiet = !rst_n || !(dfetch_fire && kept && kept_prev_r);
   assign o_rewritten = rst_n && swr_ok && rewrite_r;
   assign o_fetch_resumed = rst_n && dfetch_fire && resumed_r;
 

@@ -76,9 +76,7 @@ module bnt_cmd_queue_formal_check (
     cmdq_fetch_order : assert (ok_fetch_order);
     cmdq_fetch_enable : assert (ok_fetch_enable);
     cmdq_fetch_held : assert (ok_fetch_held);
-`ifdef CMDQ_FETCH_QUIET
     cmdq_fetch_quiet : assert (ok_fetch_quiet);
-`endif
 `ifdef CMDQ_REACH
     cmdq_rewritten : cover (rewritten);
     cmdq_fetch_resumed : cover (fetch_resumed);

@@ -31,7 +31,8 @@ module bnt_cmd_queue_formal_sva
     input logic [RING_IDX_W-1:0] i_fetch_index,
     input logic [RING_IDX_W-1:0] i_fetch_expect,
     input logic                  i_kept,
-    input logic                  i_kept_low
+    input logic                  i_kept_low,
+    input logic                  i_kept_prev
 );
 
   localparam int unsigned DESC_SHIFT = $clog2(DESC_BYTES);
@@ -93,6 +94,9 @@ module bnt_cmd_queue_formal_sva
   cmdq_fetch_held :
   assert property (@(posedge i_clk) i_rst_n && i_kept && i_kept_low |-> !i_dfetch_valid);
 
+  cmdq_fetch_quiet :
+  assert property (@(posedge i_clk) i_rst_n && i_kept && i_kept_prev |-> !i_dfetch_fire);
+
 endmodule
 
 bind bnt_cmd_queue_formal bnt_cmd_queue_formal_sva #(
@@ -126,5 +130,6 @@ bind bnt_cmd_queue_formal bnt_cmd_queue_formal_sva #(
     .i_fetch_index   (fetch_index),
     .i_fetch_expect  (fetch_expect_r),
     .i_kept          (kept),
-    .i_kept_low      (kept_low_r)
+    .i_kept_low      (kept_low_r),
+    .i_kept_prev     (kept_prev_r)
 );

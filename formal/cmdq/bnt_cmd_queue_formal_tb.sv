@@ -34,6 +34,7 @@ module bnt_cmd_queue_formal_tb
   logic ok_fetch_order;
   logic ok_fetch_enable;
   logic ok_fetch_held;
+  logic ok_fetch_quiet;
   logic rewritten;
   logic fetch_resumed;
   int unsigned ready_percent;
@@ -78,7 +79,7 @@ module bnt_cmd_queue_formal_tb
       .o_ok_fetch_order (ok_fetch_order),
       .o_ok_fetch_enable(ok_fetch_enable),
       .o_ok_fetch_held  (ok_fetch_held),
-      .o_ok_fetch_quiet (),
+      .o_ok_fetch_quiet (ok_fetch_quiet),
       .o_rewritten      (rewritten),
       .o_fetch_resumed  (fetch_resumed)
   );
@@ -162,7 +163,7 @@ module bnt_cmd_queue_formal_tb
       if (rewritten) rewrites <= rewrites + 1;
       if (fetch_resumed) resumed <= resumed + 1;
       if (!(ok_order && ok_status && ok_in_flight && ok_jobs && ok_dispatch && ok_rewrite &&
-            ok_held && ok_fetch_order && ok_fetch_enable && ok_fetch_held)) begin
+            ok_held && ok_fetch_order && ok_fetch_enable && ok_fetch_held && ok_fetch_quiet)) begin
         $error("cmdq: harness flag low");
       end
     end

@@ -1,12 +1,10 @@
 [tasks]
 ring5
 reach
-quiet
 
 [options]
 ring5: mode bmc
 reach: mode cover
-quiet: mode bmc
 depth 28
 
 [engines]
@@ -16,7 +14,6 @@ smtbmc bitwuzla
 read_slang --ignore-assertions --top bnt_cmd_queue_formal -G RING_SIZE=5 bnt_pkg.sv bnt_cmd_queue.sv bnt_cmd_queue_formal.sv
 ring5: read_verilog -formal -sv bnt_cmd_queue_formal_check.sv
 reach: read_verilog -formal -sv -DCMDQ_REACH bnt_cmd_queue_formal_check.sv
-quiet: read_verilog -formal -sv -DCMDQ_FETCH_QUIET bnt_cmd_queue_formal_check.sv
 prep -top bnt_cmd_queue_formal_check
 
 [files]

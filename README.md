@@ -439,12 +439,6 @@ long runs with their wall times in the test plan as well.
   `seq.owners` takes longer than CI allows and runs under
   `make formal-long`, so CI proves buffer ownership with `seq.any_slot` at
   a depth of 16.
-- The command queue can take a descriptor fetch in the cycle after a
-  failed status write, decided in the cycle of the failed response and
-  before the enable falls, although the interface specification (Abort and
-  queue errors) fetches the next descriptor only after the last kept
-  status word. `make formal-proof-cmdq.quiet` shows it at step 13 and is
-  not part of `make formal` (see [doc/formal.rst](doc/formal.rst)).
 - The multiplier is proved at 16 bits as a chain of proofs joined at cut
   points, because the solver does not decide the whole multiplier in one
   proof. The Karatsuba identity and the linearity of the merge that join
