@@ -27,8 +27,8 @@ Units
    * - ``bnt_msm_csr``
      - APB slave, ring registers, interrupt, performance and stall counters
    * - ``bnt_msm_queue``
-     - descriptor fetch and checks, one job at a time, status write, ring
-       tail
+     - descriptor fetch and checks, one job at a time, status write and
+       its repeat after a queue error, ring tail
    * - ``bnt_msm_ctrl``
      - passes, drain, reduction, combination, result write, errors and
        abort
@@ -208,6 +208,23 @@ The DMA splits chunk requests at 4 KiB, takes read IDs 0 to 30 from a
 free pool, returns beats as they arrive (out of order across IDs,
 interleaved), and never holds ``o_axi_rready`` low because the loader has
 room reserved for every requested beat.
+
+Queue
+~~~~~
+
+The queue steps through fetch, descriptor, check, start, run, status and
+status wait, one job at a time. It decides a fetch in the idle state and
+offers it to the DMA in the next cycle. The offer is gated by
+``i_enable``, and a fetch not taken when the enable is low is dropped and
+the queue returns to idle, so the descriptor stays queued. The DMA takes
+the offer at once, because no data read is left in its AR register when a
+job has ended. ``o_busy`` is high from the cycle after the DMA takes the
+fetch.
+
+A status write with an error response returns the queue from status wait
+to status and keeps the word. The CSR block clears the enable on the queue
+error, and the queue offers the same word again once software has set it,
+without fetching the descriptor again.
 
 Controller
 ~~~~~~~~~~

@@ -457,8 +457,7 @@ Registers
      - 0
      - bits 63:32
 
-``STATUS.BUSY`` is set from a descriptor fetch until the job's status
-write has completed, and while a status write is outstanding.
+``STATUS.BUSY`` is set while a job is in flight.
 ``STATUS.QUEUE_ERROR`` is set by a queue error and cleared when software
 writes ``CTRL.ENABLE`` to 1.
 
@@ -505,9 +504,17 @@ job, software writes the descriptor with a status word of 0, then writes
 
 The block runs one job at a time. While ``CTRL.ENABLE`` is 1 and no job is
 in flight, it fetches the descriptor at its fetch index whenever that
-index differs from ``RING_HEAD``. A job is in flight from its descriptor
-fetch until its status write has completed. Clearing ``CTRL.ENABLE``
-stops further fetches, and the job in flight completes normally.
+index differs from ``RING_HEAD``. A job is in flight from the first cycle
+in which its descriptor fetch is on the read address channel
+(``o_axi_arvalid`` high with ARID 31) until its status write has an OKAY
+response.
+
+Clearing ``CTRL.ENABLE`` stops further fetches, and the job in flight
+completes normally. A descriptor fetch can still appear on the read
+address channel in the cycle after the APB access that clears
+``CTRL.ENABLE`` or writes ``CTRL.ABORT``, and never later. That job is in
+flight, so an abort ends it like any other job in flight. The jobs behind
+it stay queued and run when software sets ``CTRL.ENABLE`` again.
 
 Descriptor format
 -----------------
@@ -685,15 +692,24 @@ set leaves ``CTRL.ENABLE`` at 0 and, like every write of ``CTRL.ENABLE``
 as 1, clears ``STATUS.QUEUE_ERROR``. The next job starts when software sets
 ``CTRL.ENABLE`` again.
 
+On a queue error the block clears ``CTRL.ENABLE``, sets
+``STATUS.QUEUE_ERROR`` and ``IRQ_STATUS.QUEUE_ERROR``, and records the
+channel, the response, the ring index and the burst address in
+``QERR_INFO`` and ``QERR_ADDR``.
+
 A descriptor fetch that returns SLVERR or DECERR is a queue error. The
-block stops fetching and ``RING_TAIL`` stays at the failing descriptor. A
-status write that returns SLVERR or DECERR is also a queue error, and
-``RING_TAIL`` stays at the job whose status write failed. On a queue error
-the block clears ``CTRL.ENABLE``, sets ``STATUS.QUEUE_ERROR`` and
-``IRQ_STATUS.QUEUE_ERROR``, and records the channel, the response, the
-ring index and the burst address in ``QERR_INFO`` and ``QERR_ADDR``. When
-software sets ``CTRL.ENABLE`` again the block fetches from ``RING_TAIL``,
-so a job whose status was not written runs again.
+block stops fetching and ``RING_TAIL`` stays at the failing descriptor.
+When software sets ``CTRL.ENABLE`` again the block fetches from
+``RING_TAIL``.
+
+A status write that returns SLVERR or DECERR is also a queue error. The
+job keeps its outcome and stays in flight, so ``STATUS.BUSY`` stays set,
+``RING_TAIL`` stays at the job and no interrupt bit of the job is set.
+When software sets ``CTRL.ENABLE`` again the block writes the same status
+word again, and the job then completes like any other. The job does not
+run again, and a write of ``CTRL.ABORT`` meanwhile leaves its outcome
+unchanged. The ring registers cannot be written while ``STATUS.BUSY`` is
+set, so only a reset discards the kept word.
 
 Interrupt
 ---------

@@ -77,11 +77,13 @@ module bnt_msm_queue
   msm_status_t                   status_r;
   msm_status_t                   status_nxt;
   logic                          irq_r;
+  logic                          status_kept_r;
   logic                          ring_wrap;
   logic                          fetch_go;
   logic                          desc_error;
   logic                          status_error;
   logic                          job_fire;
+  logic                          status_fire;
   logic        [   RING_IDX_W:0] desc_low;
   logic        [BASE_HIGH_W-1:0] base_high_next_r;
   logic        [ AXI_ADDR_W-1:0] desc_addr;
@@ -91,6 +93,7 @@ module bnt_msm_queue
   assign desc_error = i_desc_rvalid && i_desc_resp != AXI_RESP_OKAY;
   assign status_error = i_status_done && i_status_resp != AXI_RESP_OKAY;
   assign job_fire = o_job_valid && i_job_ready;
+  assign status_fire = o_status_valid && i_status_ready;
   assign ring_wrap = tail_r + RING_IDX_W'(1) == i_ring_size;
 
   // The descriptor address adds the tail to the ring base below bit INDEX_TOP and takes the base
@@ -124,7 +127,8 @@ module bnt_msm_queue
         if (fetch_go) state_nxt = QUEUE_FETCH;
       end
       QUEUE_FETCH: begin
-        if (i_desc_ready) state_nxt = QUEUE_DESC;
+        if (o_desc_valid && i_desc_ready) state_nxt = QUEUE_DESC;
+        else if (!i_enable) state_nxt = QUEUE_IDLE;
       end
       QUEUE_DESC: begin
         if (desc_error) state_nxt = QUEUE_IDLE;
@@ -152,12 +156,14 @@ module bnt_msm_queue
         end
       end
       QUEUE_STATUS: begin
-        if (i_status_ready) state_nxt = QUEUE_STATUS_WAIT;
+        if (status_fire) state_nxt = QUEUE_STATUS_WAIT;
       end
       QUEUE_STATUS_WAIT: begin
-        if (i_status_done) begin
+        if (i_status_done && status_error) begin
+          state_nxt = QUEUE_STATUS;
+        end else if (i_status_done) begin
           state_nxt = QUEUE_IDLE;
-          if (!status_error) tail_nxt = ring_wrap ? '0 : tail_r + RING_IDX_W'(1);
+          tail_nxt  = ring_wrap ? '0 : tail_r + RING_IDX_W'(1);
         end
       end
       default: state_nxt = QUEUE_IDLE;
@@ -175,6 +181,7 @@ module bnt_msm_queue
       desc_addr_r <= '0;
       desc_bad_r <= 1'b0;
       irq_r <= 1'b0;
+      status_kept_r <= 1'b0;
     end else begin
       state_r  <= state_nxt;
       tail_r   <= tail_nxt;
@@ -185,6 +192,8 @@ module bnt_msm_queue
       end
       if (state_r == QUEUE_DESC) desc_bad_r <= msm_desc_bad(i_desc_data);
       if (state_r == QUEUE_DESC) irq_r <= i_desc_data[MSM_DESC_CTRL_LSB+MSM_CTRL_IRQ_BIT];
+      if (state_r == QUEUE_STATUS && i_enable) status_kept_r <= 1'b0;
+      if (state_r == QUEUE_STATUS_WAIT && i_status_done) status_kept_r <= status_error;
     end
   end
 
@@ -193,7 +202,9 @@ module bnt_msm_queue
     if (state_r == QUEUE_DESC && i_desc_rvalid) desc_raw_r <= i_desc_data;
   end
 
-  assign o_desc_valid = state_r == QUEUE_FETCH;
+  // A fetch is offered only while enabled and is dropped when the enable falls, because the
+  // read address register can stay busy after the decision.
+  assign o_desc_valid = state_r == QUEUE_FETCH && i_enable;
   assign o_desc_addr = desc_addr_r;
 
   assign o_job_valid = state_r == QUEUE_START;
@@ -201,12 +212,15 @@ module bnt_msm_queue
   assign o_job.desc = msm_desc_decode(desc_raw_r);
   assign o_job_abort = abort_r;
 
-  assign o_status_valid = state_r == QUEUE_STATUS;
+  // After a failed status write the job keeps its outcome and the same word is written again
+  // once the queue is enabled. Fetching from the tail instead would run the job twice.
+  assign o_status_valid = state_r == QUEUE_STATUS && (!status_kept_r || i_enable);
   assign o_status_addr = desc_addr_r;
   assign o_status_data = msm_status_beat(status_r);
 
   assign o_ring_tail = tail_r;
-  assign o_busy = state_r != QUEUE_IDLE;
+  // a job counts from the first cycle of its fetch on the read address channel
+  assign o_busy = !(state_r inside {QUEUE_IDLE, QUEUE_FETCH});
 
   // completion after an okay status write
   assign o_complete_valid = state_r == QUEUE_STATUS_WAIT && i_status_done && !status_error;
@@ -250,6 +264,17 @@ module bnt_msm_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fetch_go |-> desc_addr == addr_add(
       i_ring_base, AXI_ADDR_W'(tail_r) << DESC_SHIFT
   ));
+
+  a_fetch_only_enabled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_desc_valid |-> i_enable);
+
+  // the kept word waits for the enable, which the queue error itself clears
+  a_enable_low_after_qerr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_qerr_valid |=> !i_enable);
+
+  a_kept_until_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      status_kept_r |-> state_r inside {QUEUE_STATUS, QUEUE_STATUS_WAIT});
 
   a_tail_in_ring :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -615,6 +615,10 @@ module bnt_msm_top
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       sum_valid |-> sum_tag.kind inside {PADD_ACCUMULATE, PADD_REDUCE, PADD_COMBINE});
 
+  // no data read is left in the read address register when a job has ended
+  a_fetch_taken_at_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) desc_valid |-> desc_ready);
+
   a_no_transfer_in_reset :
   assert property (@(posedge i_clk)
       !i_rst_n |-> !o_axi_arvalid && !o_axi_awvalid && !o_axi_wvalid && !o_irq);
