@@ -506,8 +506,8 @@ The block runs one job at a time. While ``CTRL.ENABLE`` is 1 and no job is
 in flight, it fetches the descriptor at its fetch index whenever that
 index differs from ``RING_HEAD``. A job is in flight from the first cycle
 in which its descriptor fetch is on the read address channel
-(``o_axi_arvalid`` high with ARID 31) until its status write has an OKAY
-response.
+(``o_axi_arvalid`` high with ARID 31) until the fetch returns SLVERR or
+DECERR or the job's status write returns OKAY.
 
 Clearing ``CTRL.ENABLE`` stops further fetches, and the job in flight
 completes normally. A descriptor fetch can still appear on the read

@@ -227,6 +227,10 @@ as parameters: 32 beats at most, descriptor fetches of one beat at
    * - No descriptor fetch while a job is in flight, and no status write
        offered while a result write waits for its response
      - testbench, every cycle
+   * - No descriptor fetch first on AR later than the cycle after the APB
+       access that clears ``CTRL.ENABLE`` or writes ``CTRL.ABORT``, or
+       after reset, until ``CTRL.ENABLE`` is set again
+     - testbench, every cycle
    * - No read or write of a guarded range (the result of a job that must
        leave it untouched, the beat after the last point and the last
        scalar beat, and the data of a bad descriptor)
@@ -549,8 +553,19 @@ before the script is written.
    * - ``queue_error_fetch_next_queued``, ``queue_error_status_next_queued``
      - DECERR on a descriptor fetch and SLVERR on a status write, each
        with a job queued behind it that is not fetched and writes no
-       status for 300 cycles, then both jobs run in ring order once
+       status for 300 cycles, then both jobs complete in ring order once
        ``CTRL.ENABLE`` is set
+   * - ``queue_error_status_abort``
+     - abort in the first pass of a job whose ABORTED status write then
+       returns SLVERR, with a job queued behind it. ``STATUS.BUSY`` stays
+       set, and once enabled the kept ABORTED word is written with no
+       read of the job's descriptor, points or scalars and no result write
+   * - ``fetch_stop_sweep``
+     - two jobs queued at a time, with ``CTRL.ENABLE`` cleared, and then
+       ``CTRL.ABORT`` written, at each of 0 to 30 cycles after the first
+       job's status write is accepted, so that one access meets the
+       second job's fetch as it is decided. The second job ends DONE, or
+       ABORTED after an abort, and every job completes once enabled
    * - ``outcomes_back_to_back``
      - BAD_DESC, NON_CANONICAL, AXI_ERROR (DECERR on a point read) and two
        DONE jobs, one without the IRQ bit, queued with one head write
@@ -598,7 +613,8 @@ before the script is written.
    * - ``queue_error_fetch``, ``queue_error_status``
      - SLVERR and DECERR on descriptor fetches and on status writes,
        ``QERR_INFO``, ``QERR_ADDR``, ``RING_TAIL``, ``STATUS``, the
-       interrupt, and the job run again after ``CTRL.ENABLE``
+       interrupt, and after ``CTRL.ENABLE`` the job fetched again, or its
+       kept status word written with no read of its data
    * - ``reset_mid_job``
      - reset during accumulation and during the result write, every
        register from the first cycle after reset, and a job with one hot
@@ -729,6 +745,12 @@ section is written by at least one case.
    * - After a queue error the block stops fetching, and fetches from
        ``RING_TAIL`` once enabled
      - ``queue_error_*``
+   * - After a failed status write the job keeps its outcome, stays in
+       flight and is not run again
+     - ``queue_error_status*``
+   * - No descriptor fetch later than the cycle after the access that
+       clears ``CTRL.ENABLE`` or writes ``CTRL.ABORT``
+     - ``fetch_stop_sweep``, and every case through the traffic checks
    * - Abort before the descriptor fetch
      - ``abort_queued_before_fetch``, ``abort_idle``
    * - Abort during the descriptor fetch
@@ -784,11 +806,6 @@ Where the specification leaves a choice, the cases take the reading below.
 - A write to ``RING_HEAD`` or ``RING_SIZE`` with reserved bits set writes
   its field, and the field alone is compared with ``RING_SIZE``, because
   writes to reserved bits are ignored.
-- ``STATUS.BUSY`` is clear after a descriptor fetch fails, since no job is
-  in flight then.
-- Whether a job whose status write failed sets ``IRQ_STATUS.JOB_DONE`` or
-  ``JOB_ERROR`` is left open, so those bits are masked right after such a
-  queue error.
 - The Method section's digits run from -(2^(c-1) - 1) to 2^(c-1), so a
   digit of -2^(c-1) cannot occur. ``digits_half_window`` takes the window
   value 2^(c-1) + 1 for the most negative digit.

@@ -852,6 +852,7 @@ class Block:
         self.perf_acc_adds = 0
         self.acc_adds_known = True
         self.timing_known = True
+        self.kept = None
 
     def irq(self):
         return bool(self.irq_status & self.irq_enable)
@@ -871,7 +872,7 @@ class Block:
             REG_FIELD: build.field_register(),
             REG_SCALAR: build.scalar_register(),
             REG_CTRL: self.enable,
-            REG_STATUS: self.queue_error_flag << 1,
+            REG_STATUS: self.queue_error_flag << 1 | (self.kept is not None),
             REG_RING_BASE_LO: self.ring_base & RING_BASE_LO_MASK,
             REG_RING_BASE_HI: self.ring_base >> 32,
             REG_RING_SIZE: self.ring_size,
@@ -905,7 +906,7 @@ class Block:
         value &= 0xFFFFFFFF
         if self.read(offset)[1]:
             return True
-        idle = not self.enable
+        idle = not self.enable and self.kept is None
         if offset == REG_CTRL:
             if value & CTRL_ENABLE:
                 self.queue_error_flag = 0
@@ -945,6 +946,12 @@ class Block:
 
     def run_next(self):
         index, address = self.next_job()
+        if self.kept is not None:
+            # a kept status word is written again, and the job is not evaluated again
+            index, outcome, err_addr = self.kept
+            self.kept = None
+            self.finish_job(index, outcome, err_addr)
+            return index, outcome
         outcome = self.build.evaluate_job(self.memory, address)
         self.finish_job(index, outcome)
         return index, outcome
@@ -982,13 +989,15 @@ class Block:
         self.perf_jobs = (self.perf_jobs + 1) & 0xFFFFFFFF
         self.ring_tail = (index + 1) % self.ring_size
 
-    def queue_error(self, channel, resp, index, outcome=None):
+    def queue_error(self, channel, resp, index, outcome=None, err_addr=0):
         """A descriptor fetch (channel 0) or status write (channel 1) of ring entry index failed.
 
         For a failed status write, outcome is the job's, whose result was written before its status.
+        The job stays in flight with its outcome kept until the block is enabled again.
         """
         if outcome is not None:
             self.build.write_result(self.memory, self.descriptor_address(index), outcome)
+            self.kept = (index, outcome, err_addr)
         self.enable = 0
         self.queue_error_flag = 1
         self.irq_status |= IRQ_QUEUE_ERROR

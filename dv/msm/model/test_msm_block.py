@@ -154,7 +154,7 @@ def test_ring_of_jobs():
     assert block.read(mm.REG_PERF_CYCLES_LO)[0] == 0
 
 
-def test_queue_errors_rerun_from_tail():
+def test_queue_errors_keep_status_and_refetch():
     block = make_block()
     rng = random.Random(4)
     configure(block, 8)
@@ -175,10 +175,20 @@ def test_queue_errors_rerun_from_tail():
     assert block.memory.read_bytes(address + 4, 4) == bytes(4)
     assert block.memory.read_bytes(jobs[1][3], 192) == mm.result_bytes(outcome.result)
 
+    # the job stays in flight, so the ring cannot be configured
+    assert block.read(mm.REG_STATUS)[0] == mm.STATUS_BUSY | mm.STATUS_QUEUE_ERROR
+    block.write(mm.REG_RING_SIZE, 4)
+    assert block.read(mm.REG_RING_SIZE)[0] == 8
+
+    # a changed scalar is not read again, because the kept word is written as it was
+    scalars_address = mm.parse_descriptor(block.memory.read_bytes(address, mm.DESC_BYTES))["scalars"]
+    block.memory.write_bytes(scalars_address, mm.scalar_bytes(block.build.scalar_modulus))
     block.write(mm.REG_CTRL, 1)
-    assert block.read(mm.REG_STATUS)[0] == 0
-    assert [index for index, _ in block.run()] == [1, 2]
-    assert block.read(mm.REG_RING_TAIL)[0] == 3
+    assert block.read(mm.REG_STATUS)[0] == mm.STATUS_BUSY
+    finished = block.run()
+    assert [index for index, _ in finished] == [1, 2] and finished[0][1] is outcome
+    assert block.memory.read_bytes(address + 4, 4) == outcome.status.to_bytes(4, "little")
+    assert block.read(mm.REG_RING_TAIL)[0] == 3 and block.read(mm.REG_STATUS)[0] == 0
 
     # descriptor fetch of entry 3 fails
     queue_jobs(block, rng, 1, first_index=3)

@@ -379,7 +379,7 @@ bind bnt_msm_ctrl bnt_msm_ctrl_cover u_cover (
 bind bnt_msm_queue bnt_msm_queue_cover u_cover (
     .i_clk         (i_clk),
     .i_rst_n       (i_rst_n),
-    .i_status_write(state_r == QUEUE_STATUS && i_status_ready),
+    .i_status_write(o_status_valid && i_status_ready),
     .i_code        (status_r.code)
 );
 

@@ -176,9 +176,17 @@ class Generator:
         unmapped   {"offsets": [hex, ...]}: each ends with PSLVERR, reads zero, writes nothing
         ringrules  the write rules of the ring registers while enabled and while busy
         enable     {"value": 0 | 1}
-        qerr       {"kind": "fetch" | "status", "resp": 2 | 3, "job": job, "next": job}: a
-                   queue error on that job's descriptor fetch or status write, with "next"
-                   queued behind it and left unfetched, then re-enable and finish both
+        qerr       {"kind": "fetch" | "status", "resp": 2 | 3, "job": job, "next": job,
+                   "abort": abort}: a queue error on that job's descriptor fetch or status
+                   write, with "next" queued behind it and left unfetched, then re-enable and
+                   finish both. A failed status write keeps the job's outcome, which is
+                   written again without running the job. "abort" takes the keys of the
+                   abort step and aborts the job at that moment, before its status write
+        stopsweep  {"offsets": [first, last], "abort": bool, "job": job, "next": job}: for
+                   each offset, queue two jobs and clear CTRL.ENABLE, or write CTRL.ABORT,
+                   that many cycles after the first job's status write is accepted, then
+                   re-enable and finish both. One offset meets the second job's fetch as it
+                   is decided, and the testbench checks the fetch's cycle on AR
         irqclear   {"bits": n}: write IRQ_STATUS and check the interrupt
         irqenable  {"value": n}
         perfclear  write PERF_CTRL.CLEAR and check every counter reads zero
@@ -248,6 +256,7 @@ class Generator:
         self.qerr = (0, 0)
         self.jerr = (0, 0)
         self.status_writes = 0
+        self.kept = 0
         self.queued = []
         self.acc_exact = True
         self.acc_adds = 0
@@ -287,7 +296,7 @@ class Generator:
     def register_values(self):
         values = self.reset_values()
         values[CTRL] = self.enable
-        values[STATUS] = self.queue_error << 1
+        values[STATUS] = self.queue_error << 1 | self.kept
         values[RING_BASE_LO] = self.ring_base & 0xFFFFFFC0
         values[RING_BASE_HI] = self.ring_base >> 32
         values[RING_SIZE] = self.ring_size
@@ -1001,6 +1010,13 @@ class Generator:
         following = self.make_job(step["next"]) if "next" in step else None
         resp = step.get("resp", SLVERR)
         kind = step["kind"]
+        abort = step.get("abort")
+        if abort and (kind != "status" or job.code != DONE):
+            raise CaseError("an abort in a qerr step needs a status error on a job that would end with DONE")
+        if abort:
+            job.code = ABORTED
+            job.status = mm.status_word(ABORTED)
+            job.err_index = 0
         self.place(job)
         self.arm(job)
         if following:
@@ -1014,7 +1030,12 @@ class Generator:
             self.emit("err", "%x" % lo, "%x" % (lo + DESC_BYTES - 1), "w", resp)
             self.status_writes += 1
         self.apbw(RING_HEAD, self.head)
-        self.emit("poll", "%x" % STATUS, 2, 3, self.wait_cycles)
+        if abort:
+            self.when(abort, job)
+            self.apbw(CTRL, 2)
+        # a kept status word keeps the job in flight, which the register checks below compare
+        self.kept = int(kind == "status")
+        self.emit("poll", "%x" % STATUS, 2, 2 | (1 - self.kept), self.wait_cycles)
         self.emit("idle", 4)
         if following:
             # the block stays stopped with the next job in the ring
@@ -1025,36 +1046,81 @@ class Generator:
         self.queue_error = 1
         self.irq_status |= QUEUE_ERROR
         self.qerr = (job.index << 16 | resp << 1 | (kind == "status"), job.desc_addr)
-        if kind == "status":
-            # the job ran to its end before its status write failed, and runs again
-            if job.code == DONE:
-                self.acc_adds += job.accumulations
-            elif job.code != BAD_DESC:
-                self.acc_exact = False
+        if abort:
+            self.acc_exact = False
         values = self.register_values()
         for offset in (CTRL, STATUS, RING_HEAD, RING_TAIL, QERR_INFO, QERR_ADDR_LO, QERR_ADDR_HI,
                        LAST_STATUS, LAST_INDEX, PERF_JOBS):
             self.apbr(offset, values[offset])
-        if kind == "status":
-            # whether a job whose status write failed sets JOB_DONE or JOB_ERROR is left open
-            self.apbr(IRQ_STATUS, QUEUE_ERROR, QUEUE_ERROR)
-            self.emit("irq", 1 if self.irq_enable & QUEUE_ERROR else 0, 0)
-        else:
-            self.check_interrupt()
+        # the job sets no interrupt bit of its own until its status is written
+        self.check_interrupt()
         if kind == "status" and job.code == DONE:
             self.emit("point", "%x" % job.result_addr, job.expect_file)
         self.emit("errclear")
-        self.comment("enable again: the block fetches from RING_TAIL")
+        if kind == "status":
+            self.comment("enable again: the kept status word is written and the job does not run again")
+            for lo, size in ((job.desc_addr, DESC_BYTES), (job.points_addr, AREA_ALIGN),
+                             (job.scalars_addr, AREA_ALIGN)):
+                self.emit("guard", "r", "%x" % lo, "%x" % (lo + size - 1))
+            self.emit("guard", "w", "%x" % job.result_addr, "%x" % (job.result_addr + RESULT_BYTES - 1))
+        else:
+            self.comment("enable again: the block fetches from RING_TAIL")
+            self.arm(job)
         self.apbw(IRQ_STATUS, QUEUE_ERROR)
         self.irq_status &= ~QUEUE_ERROR
         self.set_enable(1)
+        self.kept = 0
         self.apbr(STATUS + 0, 0, 2)
-        self.arm(job)
         self.queued.append(job)
         if following:
             self.arm(following)
             self.queued.append(following)
         self.wait_all()
+
+    def step_stopsweep(self, step):
+        if self.queued:
+            raise CaseError("stopsweep needs every job finished")
+        first_offset, last_offset = step["offsets"]
+        abort = step.get("abort", False)
+        for offset in range(first_offset, last_offset + 1):
+            first = self.make_job(step.get("job", {"n": 1}))
+            second = self.make_job(step.get("next", {"n": 1}))
+            if first.code != DONE or second.code != DONE:
+                raise CaseError("stopsweep jobs must complete with DONE")
+            self.comment("%s %d cycles after the status write of ring index %d is accepted"
+                         % ("abort" if abort else "disable", offset, self.head))
+            self.queue([first, second])
+            self.queued = []
+            self.emit("watch", "w", "%x" % first.desc_addr, "%x" % (first.desc_addr + BEAT - 1))
+            self.emit("waitacc", 1, self.wait_cycles)
+            if offset:
+                self.emit("idle", offset)
+            self.apbw(CTRL, 2 if abort else 0)
+            self.enable = 0
+
+            # the second job is either in flight or still queued
+            self.complete(first)
+            self.emit("statwait", self.status_writes, self.wait_cycles)
+            self.emit("poll", "%x" % STATUS, 0, 1, self.wait_cycles)
+            self.set_enable(1)
+            self.complete(second)
+            self.emit("statwait", self.status_writes, self.wait_cycles)
+            self.emit("poll", "%x" % STATUS, 0, 1, 1000)
+            self.emit("idle", 4)
+            self.emit("unguard")
+            self.check_job(first)
+            if abort:
+                # an abort after the fetch ends the second job as ABORTED, before its result write
+                second.result_defined = False
+                self.acc_exact = False
+                self.check_job(second, [DONE, ABORTED])
+                self.last_status = None
+                self.irq_status = None
+                self.apbw(IRQ_STATUS, JOB_DONE | JOB_ERROR)
+                self.irq_status = 0
+            else:
+                self.check_job(second)
+            self.check_after_jobs([first, second])
 
     def step_irqclear(self, step):
         bits = step.get("bits", 7)

@@ -356,6 +356,34 @@ module tb_msm_top #(
     end
   end
 
+  // A descriptor fetch appears on AR no later than the cycle after the APB access that clears
+  // CTRL.ENABLE or writes CTRL.ABORT, and never while disabled from reset. A fetch held by AR
+  // ready counts from its first cycle.
+  localparam logic [APB_ADDR_W-1:0] CTRL = 12'h010;
+  wire ctrl_write = psel && penable && pwrite && pready &&
+      paddr[APB_ADDR_W-1:2] == CTRL[APB_ADDR_W-1:2];
+  bit fetch_stopped = 1'b1;
+  cycle_t stop_cycle = '0;
+  bit ar_waiting = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_stopped = 1'b1;
+      stop_cycle = cycle;
+      ar_waiting = 1'b0;
+    end else begin
+      if (axi_arvalid && !ar_waiting && axi_arid == DESC_FETCH_ID && fetch_stopped &&
+          cycle > stop_cycle + 1)
+        traffic_error($sformatf("descriptor fetch %h first on AR %0d cycles after fetching stopped",
+                                axi_araddr, cycle - stop_cycle));
+      ar_waiting = axi_arvalid && !axi_arready;
+      if (ctrl_write) begin
+        fetch_stopped = !pwdata[0] || pwdata[1];
+        stop_cycle = cycle;
+      end
+    end
+  end
+
   // Read bursts since the last arclear, and the most data reads and distinct read IDs
   // outstanding at once. A burst is open from its AR handshake to its RLAST beat.
   localparam int READ_IDS = 1 << AXI_ID_W;
