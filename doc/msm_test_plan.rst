@@ -854,6 +854,20 @@ start state left ``o_axi_awvalid`` and ``o_axi_bready`` high.
 because an earlier run saw 9 against a minimum of 10. The minimum only
 guards against a run too quiet to test the stall counters.
 
+After the queue began to keep a failed status word and to gate its
+descriptor fetch with the enable, ``make test-msm-top`` with ``TOP_JOBS``
+2 passed 75 of the 76 cases, ``read_ids_all_in_use`` failing as listed
+(661 s of CPU time in the runs). On the queue before that change, with the
+testbench and case generator of the change, ``queue_error_status_abort``,
+``fetch_stop_sweep``, ``queue_error_status`` and
+``queue_error_status_next_queued`` fail. In ``fetch_stop_sweep`` the fetch
+of the second job appeared on AR two cycles after the access once in each
+sweep, and ``queue_error_status_abort`` ended DONE after a second run of
+the job. The whole set on that queue, with a probe assertion that the DMA
+took the fetch in the first cycle of the fetch state, passed 73 of its 74
+cases, ``read_ids_all_in_use`` failing as listed, so no fetch waited for a
+data read in the AR register.
+
 The fifteen cases from ``read_error_scalars_slverr_second_pass`` to
 ``adder_special_operands`` in the case table ran on the RTL of this
 revision with ``make test-msm-top`` and ``MSM_TOP_CASES`` naming them, one
@@ -1737,7 +1751,12 @@ modules, the queue's descriptor address built from a 16-bit sum, the
 loader's release readiness registered a cycle ahead, and the register
 block's read data taken in the APB setup phase with the scheduler's retry
 flag registered. The rows without a mark were measured on the RTL of this
-revision. The scheduler changed only in an elaboration check, and its
+revision. The row marked (q) was measured once more, with ``PNR_CORES``
+2, after the queue gated its descriptor fetch with the enable and kept a
+failed status word, and its proof ran on that routed netlist with
+``EQUIV_THREADS`` 1. The queue's figures before that change were +743.1 ps,
++19.4 ps, 4,146 cells, 2,344 um^2 at 17.6%, 1.3 min and proved in 2 s.
+The scheduler changed only in an elaboration check, and its
 layout on this revision gave the same figures as before it, so its proof,
 run before the change, stands for both. Slacks are after
 routing and extraction, setup at the WC corner and hold at the BC corner.
@@ -1772,14 +1791,14 @@ netlist.
      - 0, 0
      - 1.3 min
      - proved, 6 s
-   * - ``bnt_msm_queue``
-     - +743.1
-     - +19.4
-     - 4,146
-     - 2,344, 17.6%
+   * - ``bnt_msm_queue`` (q)
+     - +772.4
+     - +18.8
+     - 4,142
+     - 2,349, 17.4%
      - 0, 0
-     - 1.3 min
-     - proved, 2 s
+     - 0.7 min
+     - proved, 1 s
    * - ``bnt_msm_ctrl``
      - +694.5
      - +21.6
