@@ -202,8 +202,8 @@ module bnt_msm_queue
     if (state_r == QUEUE_DESC && i_desc_rvalid) desc_raw_r <= i_desc_data;
   end
 
-  // A fetch is offered only while enabled and is dropped when the enable falls, because the
-  // read address register can stay busy after the decision.
+  // A fetch decided in the cycle of the access that clears the enable is dropped, so that no
+  // fetch reaches AR later than the cycle after that access.
   assign o_desc_valid = state_r == QUEUE_FETCH && i_enable;
   assign o_desc_addr = desc_addr_r;
 
