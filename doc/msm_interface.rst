@@ -704,7 +704,8 @@ When software sets ``CTRL.ENABLE`` again the block fetches from
 
 A status write that returns SLVERR or DECERR is also a queue error. The
 job keeps its outcome and stays in flight, so ``STATUS.BUSY`` stays set,
-``RING_TAIL`` stays at the job and no interrupt bit of the job is set.
+``RING_TAIL`` stays at the job, and the job sets neither
+``IRQ_STATUS.JOB_DONE`` nor ``IRQ_STATUS.JOB_ERROR`` yet.
 When software sets ``CTRL.ENABLE`` again the block writes the same status
 word again, and the job then completes like any other. The job does not
 run again, and a write of ``CTRL.ABORT`` meanwhile leaves its outcome

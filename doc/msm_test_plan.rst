@@ -559,7 +559,9 @@ before the script is written.
      - abort in the first pass of a job whose ABORTED status write then
        returns SLVERR, with a job queued behind it. ``STATUS.BUSY`` stays
        set, and once enabled the kept ABORTED word is written with no
-       read of the job's descriptor, points or scalars and no result write
+       read of the job's descriptor, points or scalars and no result write.
+       Then DECERR on the status write of a DONE job and ``CTRL.ABORT``
+       while its word is kept, which writes no status and leaves DONE
    * - ``fetch_stop_sweep``
      - two jobs queued at a time, with ``CTRL.ENABLE`` cleared, and then
        ``CTRL.ABORT`` written, at each of 0 to 30 cycles after the first

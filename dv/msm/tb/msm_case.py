@@ -181,7 +181,8 @@ class Generator:
                    write, with "next" queued behind it and left unfetched, then re-enable and
                    finish both. A failed status write keeps the job's outcome, which is
                    written again without running the job. "abort" takes the keys of the
-                   abort step and aborts the job at that moment, before its status write
+                   abort step and aborts the job at that moment, before its status write,
+                   and "abort_kept" writes CTRL.ABORT while the word is kept
         stopsweep  {"offsets": [first, last], "abort": bool, "job": job, "next": job}: for
                    each offset, queue two jobs and clear CTRL.ENABLE, or write CTRL.ABORT,
                    that many cycles after the first job's status write is accepted, then
@@ -1056,6 +1057,11 @@ class Generator:
         self.check_interrupt()
         if kind == "status" and job.code == DONE:
             self.emit("point", "%x" % job.result_addr, job.expect_file)
+        if kind == "status" and step.get("abort_kept"):
+            self.apbw(CTRL, 2)
+            self.emit("idle", 50)
+            self.emit("statcount", self.status_writes)
+            self.apbr(STATUS, values[STATUS])
         self.emit("errclear")
         if kind == "status":
             self.comment("enable again: the kept status word is written and the job does not run again")
