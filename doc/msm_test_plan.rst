@@ -857,9 +857,13 @@ because an earlier run saw 9 against a minimum of 10. The minimum only
 guards against a run too quiet to test the stall counters.
 
 After the queue began to keep a failed status word and to gate its
-descriptor fetch with the enable, ``make test-msm-top`` with ``TOP_JOBS``
-2 passed 75 of the 76 cases, ``read_ids_all_in_use`` failing as listed
-(661 s of CPU time in the runs). On the queue before that change, with the
+descriptor fetch with the enable, ``make test-msm-top`` passed 75 of the
+76 cases, ``read_ids_all_in_use`` failing as listed (711 s of CPU time in
+the runs). ``make test-msm-top-verilator`` with ``MSM_VERILATOR_CASES``
+naming ``fetch_stop_sweep``, ``queue_error_status`` and
+``queue_error_status_abort`` passed the three (a build of 12 minutes, 171 s
+of CPU time in the runs), with ``queue_error_status_abort`` before its
+second step was added. On the queue before that change, with the
 testbench and case generator of the change, ``queue_error_status_abort``,
 ``fetch_stop_sweep``, ``queue_error_status`` and
 ``queue_error_status_next_queued`` fail. In ``fetch_stop_sweep`` the fetch
