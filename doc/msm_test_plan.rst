@@ -227,6 +227,10 @@ as parameters: 32 beats at most, descriptor fetches of one beat at
    * - No descriptor fetch while a job is in flight, and no status write
        offered while a result write waits for its response
      - testbench, every cycle
+   * - No descriptor fetch first on AR later than the cycle after the APB
+       access that clears ``CTRL.ENABLE`` or writes ``CTRL.ABORT``, or
+       after reset, until ``CTRL.ENABLE`` is set again
+     - testbench, every cycle
    * - No read or write of a guarded range (the result of a job that must
        leave it untouched, the beat after the last point and the last
        scalar beat, and the data of a bad descriptor)
@@ -549,8 +553,21 @@ before the script is written.
    * - ``queue_error_fetch_next_queued``, ``queue_error_status_next_queued``
      - DECERR on a descriptor fetch and SLVERR on a status write, each
        with a job queued behind it that is not fetched and writes no
-       status for 300 cycles, then both jobs run in ring order once
+       status for 300 cycles, then both jobs complete in ring order once
        ``CTRL.ENABLE`` is set
+   * - ``queue_error_status_abort``
+     - abort in the first pass of a job whose ABORTED status write then
+       returns SLVERR, with a job queued behind it. ``STATUS.BUSY`` stays
+       set, and once enabled the kept ABORTED word is written with no
+       read of the job's descriptor, points or scalars and no result write.
+       Then DECERR on the status write of a DONE job and ``CTRL.ABORT``
+       while its word is kept, which writes no status and leaves DONE
+   * - ``fetch_stop_sweep``
+     - two jobs queued at a time, with ``CTRL.ENABLE`` cleared, and then
+       ``CTRL.ABORT`` written, at each of 0 to 30 cycles after the first
+       job's status write is accepted, so that one access meets the
+       second job's fetch as it is decided. The second job ends DONE, or
+       ABORTED after an abort, and every job completes once enabled
    * - ``outcomes_back_to_back``
      - BAD_DESC, NON_CANONICAL, AXI_ERROR (DECERR on a point read) and two
        DONE jobs, one without the IRQ bit, queued with one head write
@@ -598,7 +615,8 @@ before the script is written.
    * - ``queue_error_fetch``, ``queue_error_status``
      - SLVERR and DECERR on descriptor fetches and on status writes,
        ``QERR_INFO``, ``QERR_ADDR``, ``RING_TAIL``, ``STATUS``, the
-       interrupt, and the job run again after ``CTRL.ENABLE``
+       interrupt, and after ``CTRL.ENABLE`` the job fetched again, or its
+       kept status word written with no read of its data
    * - ``reset_mid_job``
      - reset during accumulation and during the result write, every
        register from the first cycle after reset, and a job with one hot
@@ -729,6 +747,12 @@ section is written by at least one case.
    * - After a queue error the block stops fetching, and fetches from
        ``RING_TAIL`` once enabled
      - ``queue_error_*``
+   * - After a failed status write the job keeps its outcome, stays in
+       flight and is not run again
+     - ``queue_error_status*``
+   * - No descriptor fetch later than the cycle after the access that
+       clears ``CTRL.ENABLE`` or writes ``CTRL.ABORT``
+     - ``fetch_stop_sweep``, and every case through the traffic checks
    * - Abort before the descriptor fetch
      - ``abort_queued_before_fetch``, ``abort_idle``
    * - Abort during the descriptor fetch
@@ -784,11 +808,6 @@ Where the specification leaves a choice, the cases take the reading below.
 - A write to ``RING_HEAD`` or ``RING_SIZE`` with reserved bits set writes
   its field, and the field alone is compared with ``RING_SIZE``, because
   writes to reserved bits are ignored.
-- ``STATUS.BUSY`` is clear after a descriptor fetch fails, since no job is
-  in flight then.
-- Whether a job whose status write failed sets ``IRQ_STATUS.JOB_DONE`` or
-  ``JOB_ERROR`` is left open, so those bits are masked right after such a
-  queue error.
 - The Method section's digits run from -(2^(c-1) - 1) to 2^(c-1), so a
   digit of -2^(c-1) cannot occur. ``digits_half_window`` takes the window
   value 2^(c-1) + 1 for the most negative digit.
@@ -836,6 +855,24 @@ start state left ``o_axi_awvalid`` and ``o_axi_bready`` high.
 ``memory_slow_stalls`` requires at least 5 AR stall cycles,
 because an earlier run saw 9 against a minimum of 10. The minimum only
 guards against a run too quiet to test the stall counters.
+
+After the queue began to keep a failed status word and to gate its
+descriptor fetch with the enable, ``make test-msm-top`` passed 75 of the
+76 cases, ``read_ids_all_in_use`` failing as listed (711 s of CPU time in
+the runs). ``make test-msm-top-verilator`` with ``MSM_VERILATOR_CASES``
+naming ``fetch_stop_sweep``, ``queue_error_status`` and
+``queue_error_status_abort`` passed the three (a build of 12 minutes, 171 s
+of CPU time in the runs), with ``queue_error_status_abort`` before its
+second step was added. On the queue before that change, with the
+testbench and case generator of the change, ``queue_error_status_abort``,
+``fetch_stop_sweep``, ``queue_error_status`` and
+``queue_error_status_next_queued`` fail. In ``fetch_stop_sweep`` the fetch
+of the second job appeared on AR two cycles after the access once in each
+sweep, and ``queue_error_status_abort`` ended DONE after a second run of
+the job. The whole set on that queue, with a probe assertion that the DMA
+took the fetch in the first cycle of the fetch state, passed 73 of its 74
+cases, ``read_ids_all_in_use`` failing as listed, so no fetch waited for a
+data read in the AR register.
 
 The fifteen cases from ``read_error_scalars_slverr_second_pass`` to
 ``adder_special_operands`` in the case table ran on the RTL of this
@@ -1720,7 +1757,12 @@ modules, the queue's descriptor address built from a 16-bit sum, the
 loader's release readiness registered a cycle ahead, and the register
 block's read data taken in the APB setup phase with the scheduler's retry
 flag registered. The rows without a mark were measured on the RTL of this
-revision. The scheduler changed only in an elaboration check, and its
+revision. The row marked (q) was measured once more, with ``PNR_CORES``
+2, after the queue gated its descriptor fetch with the enable and kept a
+failed status word, and its proof ran on that routed netlist with
+``EQUIV_THREADS`` 1. The queue's figures before that change were +743.1 ps,
++19.4 ps, 4,146 cells, 2,344 um^2 at 17.6%, 1.3 min and proved in 2 s.
+The scheduler changed only in an elaboration check, and its
 layout on this revision gave the same figures as before it, so its proof,
 run before the change, stands for both. Slacks are after
 routing and extraction, setup at the WC corner and hold at the BC corner.
@@ -1755,14 +1797,14 @@ netlist.
      - 0, 0
      - 1.3 min
      - proved, 6 s
-   * - ``bnt_msm_queue``
-     - +743.1
-     - +19.4
-     - 4,146
-     - 2,344, 17.6%
+   * - ``bnt_msm_queue`` (q)
+     - +772.4
+     - +18.8
+     - 4,142
+     - 2,349, 17.4%
      - 0, 0
-     - 1.3 min
-     - proved, 2 s
+     - 0.7 min
+     - proved, 1 s
    * - ``bnt_msm_ctrl``
      - +694.5
      - +21.6
