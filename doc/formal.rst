@@ -309,6 +309,8 @@ enable falling. In simulation the earlier queue fires every twin except
      - step 4
    * - ``cmdq_fetch_held``
      - step 14
+   * - ``cmdq_fetch_quiet``
+     - step 14
    * - ``cmdq_fetch_order``
      - step 16, entry 0 fetched again after its status write failed
    * - ``cmdq_dispatch``
