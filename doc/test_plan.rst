@@ -1526,8 +1526,9 @@ before the queue change, which for ``make synth`` is the row above.
      - slack 47.3 ps less, 351 cells fewer and 18 um^2 more
      - 4 min 8 s
    * - ``make pnr-bnt_top``
-     - setup +368.4 ps (WC), hold +14.4 ps (BC), 206,559 cells, 112,525
-       um^2 core at 33.5%, no router violation, every net routed
+     - setup +368.4 ps (WC) and +783.3 ps (BC), hold +14.4 ps (BC) and
+       +43.8 ps (WC), 206,559 cells, 112,525 um^2 core at 33.5%, no router
+       violation, every net routed
      - setup slack 69.6 ps more, hold slack 0.9 ps more, 1,948 cells
        (1.0%) more, the same core
      - 6 min 23 s

@@ -351,7 +351,7 @@ change leaves untouched.
 | twiddle unit, routed | setup +767.8 ps, hold +8.0 ps, 318,658 cells, 135,332 um^2 core, no router violation, every net routed | as above | `make pnr-bnt_twiddle` |
 | read DMA, routed | setup +870.5 ps, hold +14.7 ps, 17,644 cells, no router violation, every net routed | as above | `make pnr` |
 | write DMA, routed | setup +857.8 ps, hold +10.7 ps, 18,751 cells, no router violation, every net routed | as above | `make pnr` |
-| reduced top level, routed | setup +368.4 ps, hold +14.4 ps, 206,559 cells, 112,525 um^2 core at 33.5%, no router violation, every net routed | as above | `make pnr-bnt_top` |
+| reduced top level, routed | setup +368.4 ps (WC) and +783.3 ps (BC), hold +14.4 ps (BC) and +43.8 ps (WC), 206,559 cells, 112,525 um^2 core at 33.5%, no router violation, every net routed | as above | `make pnr-bnt_top` |
 | equivalence of routed netlists with their RTL | 6 of 6 blocks proved: multiplier (1,063 s on one thread), lane (394 s on one thread), twiddle unit (485 s), read DMA (6 s), write DMA (6 s), reduced top level (104 s, unknown RTL values as don't care) | every block proved | `make equiv`, for the multiplier, the lane, the twiddle unit and the reduced top level `make equiv-bnt_mont_mul`, `make equiv-bnt_lane`, `make equiv-bnt_twiddle` and `make equiv-bnt_top` |
 | gate-level cases, routed reduced top level, from X | 4 passed, 0 failed | all pass | `make gls` |
 | gate-level cases, synthesized reduced top level, from X | 4 passed, 0 failed | all pass | `make gls-synth` |
