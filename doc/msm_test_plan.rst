@@ -1478,47 +1478,47 @@ cycles between the status write response and the end of ``STATUS.BUSY``.
    * - ``perf_n4096``
      - pass, DONE
      - 194,136
-     - 194,140
+     - 194,139
      - 134,583
      - 106,331
      - 124,917
      - 6,889
      - 69.3%
      - 85.1%
-     - 166 s
+     - 14 s
    * - ``perf_n2048_small_windows``
      - pass, DONE
      - 152,188
-     - 152,191
+     - 152,190
      - 8,673
      - 8,537
      - 146,943
      - 6,170
      - 5.7%
      - 5.8%
-     - 137 s
+     - 9 s
    * - ``perf_4096_r``
      - pass, DONE
      - 194,819
-     - 194,822
+     - 194,821
      - 134,597
      - 106,345
      - 125,603
      - 6,886
      - 69.1%
      - 84.7%
-     - 165 s
+     - 17 s
    * - ``perf_2p16_r``
      - pass, DONE
      - 2,014,147
-     - 2,014,150
+     - 2,014,149
      - 1,729,439
      - 1,701,187
      - 1,944,928
      - 111,099
      - 85.9%
      - 87.5%
-     - 550 s
+     - 113 s
 
 Where the cycles go
 ~~~~~~~~~~~~~~~~~~~
