@@ -75,9 +75,13 @@ MSM_TOP_SIM_RUN = $(SIM_TOOL) sim -F rtl/msm.f -f dv/msm/tb/tb.f --top tb_msm_to
 MSM_TOP_VLT_BUILD = $(VERILATOR) --binary --timing --assert -Wno-fatal -O2 \
   --x-assign unique --x-initial unique -F rtl/msm.f -f dv/msm/tb/tb.f \
   --top-module tb_msm_top {params} -Mdir {build} -o Vtb_msm_top
-# an assertion failure is counted and the run goes on, so that every check is reported
+# A failed assertion is printed and the run goes on with exit code 0, so that every check is
+# reported and the coverage data is written. The case fails on a log line that VLT_ERROR_LINE
+# matches, which the runner is given as --error-line.
 MSM_TOP_VLT_RUN = {build}/Vtb_msm_top +verilator+seed+{seed} +verilator+rand+reset+2 \
   +verilator+error+limit+100 +script={script} +max_cycles={max_cycles}
+# an error message of a Verilator run, after the time of an assertion
+VLT_ERROR_LINE = ^(\[[0-9]+\] )?%Error
 SYNTH_REPORT = $(PYTHON) tools/synth_report.py
 
 # gate-level runs of the MSM engine's $(GLS_NETLIST), as for the NTT engine
