@@ -37,6 +37,9 @@ def parse_args():
     parser.add_argument("--macro-options", default="",
                         help="build options of a case whose build sets macros, which maps "
                              "the large RAMs to the register-file macro models")
+    parser.add_argument("--error-line", default=None,
+                        help="pattern of an error line in a run's log, which fails the case, for "
+                             "a simulator that reports an error and goes on")
     parser.add_argument("--known", default="dv/known_failures.txt")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--max-cycles", type=int, default=2_000_000,
@@ -189,13 +192,23 @@ def simulate(case, args, out):
     case.seconds = time.monotonic() - start
     case.figures = [match.group(0) for match in FIGURE_LINE.finditer(text)]
     results = RESULT_LINE.findall(text)
+
+    # the first line of the log is the command
+    body = text.partition("\n")[2]
+    errors = [match.group(0) for match in args.error_line.finditer(body)] if args.error_line else []
+    error_summary = ""
+    if errors:
+        count = "1 error line" if len(errors) == 1 else f"{len(errors)} error lines"
+        error_summary = f"{count}, the first: {errors[0].strip()}"
     if code is None:
         return "fail", (f"time-out after {case.seconds:.0f} s, {case.cpu:.0f} s of CPU "
                         f"(limits {args.timeout} s of CPU, {4 * args.timeout} s)")
     if not results:
-        return "fail", f"no result line, exit {code}"
+        return "fail", f"no result line, exit {code}" + (f", {error_summary}" if errors else "")
     passed, failed = (int(x) for x in results[-1])
     summary = f"{passed} checks passed, {failed} failed"
+    if errors:
+        return "fail", f"{summary}, exit {code}, {error_summary}"
     if code != 0 or failed or passed == 0:
         return "fail", f"{summary}, exit {code}"
     return "pass", summary
@@ -316,6 +329,10 @@ def run_cases(cases, args, out):
 
 def main():
     args = parse_args()
+    if args.error_line is not None:
+        if not args.error_line.strip():
+            sys.exit("run_top: --error-line is empty")
+        args.error_line = re.compile(args.error_line + ".*$", re.MULTILINE)
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
     known = read_known(args.known)

@@ -103,7 +103,7 @@ coverage-msm:
 	  > $(MSM_COVERAGE_OUT)/units.log 2>&1 & units=$$!; \
 	$(MSM_TOP_RUN) --cases $(MSM_CASES) --out $(MSM_COVERAGE_OUT) --jobs $(MSM_COVERAGE_JOBS) --timeout $(CASE_TIMEOUT) \
 	  --build "$(MSM_COVERAGE_VLT_BUILD)" --run "$(MSM_COVERAGE_VLT_RUN)" \
-	  --only $(MSM_COVERAGE_CASES) || status=1; \
+	  --error-line '$(VLT_ERROR_LINE)' --only $(MSM_COVERAGE_CASES) || status=1; \
 	wait $$units || status=1; \
 	grep -E '^coverage-msm|^make.*Error' $(MSM_COVERAGE_OUT)/units.log; \
 	$(PYTHON) dv/coverage/coverage_report.py --out $(MSM_COVERAGE_OUT) --cases $(MSM_COVERAGE_CASES) \

@@ -37,6 +37,7 @@ test-msm-top-verilator: MSM_KNOWN := dv/msm/known_failures_verilator.txt
 test-msm-top-verilator:
 	$(MSM_TOP_RUN) --cases $(MSM_CASES) --out $(BUILD)/msm-top-verilator --jobs $(TOP_JOBS) \
 	  --timeout $(CASE_TIMEOUT) \
-	  --build "$(MSM_TOP_VLT_BUILD)" --run "$(MSM_TOP_VLT_RUN)" --only $(MSM_VERILATOR_CASES)
+	  --build "$(MSM_TOP_VLT_BUILD)" --run "$(MSM_TOP_VLT_RUN)" --error-line '$(VLT_ERROR_LINE)' \
+	  --only $(MSM_VERILATOR_CASES)
 
 MSM_TOP_TESTS += test-msm-top test-msm-top-384-ci
