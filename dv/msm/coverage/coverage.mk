@@ -83,12 +83,12 @@ $(addprefix coverage-msm-unit-,$(MSM_COVERAGE_UNITS) padd-64): coverage-msm-unit
 	  --top-module $(call msm_cov_field,$*,TOP) $(call msm_cov_field,$*,PARAMS) \
 	  -Mdir $(MSM_COVERAGE_OUT)/units/$*/obj -o Vtb \
 	  > $(MSM_COVERAGE_OUT)/units/$*/build.log 2>&1 || \
-	  (tail -20 $(MSM_COVERAGE_OUT)/units/$*/build.log; false); \
+	  { tail -20 $(MSM_COVERAGE_OUT)/units/$*/build.log; exit 1; }; \
 	echo "coverage-msm: $* built in $$(( $$(date +%s) - start )) s"
 	start=$$(date +%s); $(MSM_COVERAGE_OUT)/units/$*/obj/Vtb $(MSM_UNIT_VLT_RUN) \
 	  +verilator+coverage+file+$(MSM_COVERAGE_OUT)/units/$*/coverage.dat +seed=$(SEED) \
 	  $(call msm_cov_field,$*,RUN) > $(MSM_COVERAGE_OUT)/units/$*/sim.log 2>&1 || \
-	  (tail -20 $(MSM_COVERAGE_OUT)/units/$*/sim.log; false); \
+	  { tail -20 $(MSM_COVERAGE_OUT)/units/$*/sim.log; exit 1; }; \
 	echo "coverage-msm: $* ran in $$(( $$(date +%s) - start )) s"
 	grep -E '$(call msm_cov_field,$*,PASS)' $(MSM_COVERAGE_OUT)/units/$*/sim.log
 
