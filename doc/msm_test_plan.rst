@@ -367,8 +367,25 @@ target.
 ``make test`` and CI. The whole full-width set takes about 1,100 s of CPU,
 more than CI can spare, so CI runs one short full-width case. The Verilator
 target reads its own list of known failures,
-``dv/msm/known_failures_verilator.txt``, and goes on past a failed
-assertion so that every check is reported.
+``dv/msm/known_failures_verilator.txt``.
+
+The Verilator runs of ``make test-msm-top-verilator`` and ``make
+coverage-msm`` go on past a failed assertion, so that every check is
+reported and the coverage data is written, and Verilator then exits with
+0. The runner is therefore given ``--error-line`` and fails a case whose
+log holds an error message of Verilator, which a failed RTL assertion
+prints. In a copy of the tree with the condition of
+``a_abort_clears_enable`` in ``bnt_msm_csr.sv`` inverted
+(``o_abort |-> o_enable``), ``make coverage-msm
+MSM_COVERAGE_CASES=abort_before`` failed the case and the target. The
+assertion failed at time 2710 (cycle 270, after the abort written at
+cycle 267), all 75 checks of the testbench passed, and the runner printed
+``abort_before: fail: 75 checks passed, 0 failed, exit 0, 1 error line,
+the first:`` followed by the assertion message. The same run without
+``--error-line`` passed. The unit benches keep Verilator's default error
+limit and stop at the first failed assertion with exit code 1, which fails
+the bench. With ``a_alloc_free`` in ``bnt_msm_dma.sv`` inverted in the same
+copy, ``make coverage-msm-unit-stream-64`` stopped at time 115 and failed.
 
 Builds
 ------
