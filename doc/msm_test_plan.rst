@@ -865,8 +865,8 @@ it passed the 59 cases of that revision again (1,065 s of CPU time in
 the runs), and ``make test-msm-top-verilator`` was not run again. The
 full-width cases and the performance runs are listed under Performance and
 full-width runs below. ``make test-msm-top-verilator`` passed its five
-cases on the final design (a build of 50 minutes on one thread, 34 s of
-CPU time in the runs). On the top level as first integrated they had
+cases on the current RTL after a build of 727 s, with a failing RTL
+assertion counted as a failure. On the top level as first integrated they had
 failed the three reset checks of the first clock edge, where the random
 start state left ``o_axi_awvalid`` and ``o_axi_bready`` high.
 ``memory_slow_stalls`` requires at least 5 AR stall cycles,

@@ -570,7 +570,7 @@ long runs with their wall times in the test plan as well.
   the last pass of two windows is bound by it.
 - The MSM engine's Verilator runs of the adder bench (a 27-minute build)
   and of five top-level cases (`make test-msm-top-verilator`, which passed
-  after a 50-minute build on an earlier RTL) are outside CI, and so is
+  on the current RTL after a 12-minute build) are outside CI, and so is
   `make test-msm-top-384` but for its case `bls_ci_n2`.
 - The multiplier's 384-bit constants are checked by simulation only, not by
   a proof. The layout settings of the 384-bit multiplier repeat its modulus
