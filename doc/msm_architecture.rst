@@ -885,17 +885,17 @@ took 156 s of processor time and 1.6 GB, and the rest of the top level
    * - Figure
      - Result
    * - cells outside the multipliers
-     - 347,722 cells (76,202 registers) and 448 macros, 153,913 um^2
+     - 349,072 cells (76,203 registers) and 448 macros, 153,996 um^2
    * - cells with the twelve multipliers counted in
-     - 6,311,914 cells, 1,086,549 um^2
+     - 6,313,264 cells, 1,086,633 um^2
    * - register-file macros
      - 300 of 128 x 64, 62 of 64 x 64, 86 of 32 x 46
    * - worst setup slack
-     - -190.8 ps
+     - +20.3 ps
    * - total negative slack
-     - -37,965.9 ps
-   * - endpoints with negative slack
-     - 320, all step counts of the reducer's first-level chains
+     - 0
+   * - endpoints within 100 ps
+     - 192, all step counts of the reducer's first-level chains
        (``u_reduce.u_chains.u_first.steps_r``)
 
 The first runs missed the clock in four places, each mended in the RTL:
@@ -931,5 +931,9 @@ runs from the running flag through the 64 chains' requests and the
 rotating pick to the decrement of the chosen chain's step count. It was
 not on the list of the earlier runs because synthesis trades slack across
 the whole design by its own estimate of the layout, by which this run
-meets the clock with 76 ps to spare. No change was made for it, so the
-top level misses the clock at the figures in the table above.
+meets the clock with 76 ps to spare. No change was made for it. After the
+change of the descriptor queue, which does not touch that path, the same
+script meets the clock there by 20.3 ps (the table above), while the RTL
+just before that change gives -190.8 ps (total negative slack -37,965.9
+ps on 320 endpoints). The slack of this path therefore moves by about
+200 ps with changes elsewhere in the block.

@@ -106,10 +106,11 @@ doubling. The result and then the status word are written to memory.
 
 The MSM engine is at release 1.0. Every feature below is in the RTL and
 tested at the top level, and its figures were taken on the RTL of this
-tree unless a row says otherwise. Two sign-off targets are missed and
-listed under known issues with their figures: the full-width top level
-misses 320 MHz in synthesis by 190.8 ps in the reducer's chain pick, and
-the routed 384-bit multiplier misses hold by 0.12 ps on one endpoint.
+tree unless a row says otherwise. One sign-off target is missed and
+listed under known issues with its figure: the routed 384-bit multiplier
+misses hold by 0.12 ps on one endpoint. The full-width top level meets
+320 MHz in synthesis by 20.3 ps, a margin that has moved by about 200 ps
+with changes elsewhere in the block (see known issues).
 
 ```
         APB                             AXI4 master, 512 bits
@@ -366,7 +367,9 @@ The MSM engine's figures below were measured on the RTL of this tree,
 except the rows marked (t). Those were measured on an earlier RTL of this
 revision, before some of the timing changes of the register block,
 descriptor queue and loader or before the split of the reducer's chains,
-and were not run again for lack of time.
+and also before the descriptor queue was changed to keep the word of a
+failed status write and to drop a fetch not taken when it is disabled.
+They were not run again for lack of time.
 Adder utilization is `PERF_ADDS` over `PERF_CYCLES` of a job alone, and the
 accumulation issue rate `PERF_ACC_ADDS` over `PERF_ACC_CYCLES`. The
 performance runs use a build of `FIELD_W` 64 on the test curve with
@@ -383,9 +386,9 @@ the 384-bit build.
 | point adder logic outside its multipliers, 384 bits, slow corner, 3,125 ps | worst setup slack +27.95 ps, 227,072 cells, 32,091 um^2 | no negative slack | `make synth-msm-padd` |
 | multiplier at 384 bits | latency 40 cycles (39 of logic), 3,115 products correct | at most 40 cycles | `make test-mul` (`test-mul-384`) |
 | multiplier, 384 bits, slow corner, 3,125 ps | worst setup slack +794.9 ps, 497,016 cells, 77,719.7 um^2 | no negative slack | `make synth-mul-384` |
-| MSM top-level cases at `FIELD_W` 64 | 73 passed, 1 failed and listed in `dv/msm/known_failures.txt` (`read_ids_all_in_use`, see known issues) | all pass | `make test-msm-top` |
+| MSM top-level cases at `FIELD_W` 64 | 75 passed, 1 failed and listed in `dv/msm/known_failures.txt` (`read_ids_all_in_use`, see known issues) | all pass | `make test-msm-top` |
 | MSM top-level cases at 384 bits on BLS12-381 | 7 passed, 0 failed (t); `bls_ci_n2` passed | all pass | `make test-msm-top-384`, `make test-msm-top-384-ci` |
-| MSM top level, 384 bits, register-file macros, slow corner, 3,125 ps, the multipliers as a timed block | worst setup slack -190.8 ps, total negative slack -37,965.9 ps, 320 failing endpoints, all in the reducer's first-level chain pick; 347,722 cells and 448 macros (300 of 128x64, 62 of 64x64, 86 of 32x46) outside the multipliers, 6,311,914 cells and 1,086,549 um^2 with them | no negative slack | `make synth-msm` |
+| MSM top level, 384 bits, register-file macros, slow corner, 3,125 ps, the multipliers as a timed block | worst setup slack +20.3 ps, total negative slack 0, 192 endpoints within 100 ps, all in the reducer's first-level chain pick; 349,072 cells and 448 macros (300 of 128x64, 62 of 64x64, 86 of 32x46) outside the multipliers, 6,313,264 cells and 1,086,633 um^2 with them | no negative slack | `make synth-msm` |
 | MSM reduced top level, routed (t) | setup +261.0 ps, hold +11.6 ps, 554,703 cells, 252,558 um^2 core at 33.6%, no router violation, every net routed | no negative setup or hold slack, no router violation | `make pnr-bnt_msm_top` |
 | MSM multiplier at 384 bits, routed | setup +1,452.7 ps, hold -0.12 ps on one endpoint, 555,477 cells, 155,287 um^2 core at 53.5%, no router violation, every net routed | as above | `make pnr-bnt_mont_mul_384` |
 | MSM units, routed: register block, queue, controller, DMA, loader, scheduler, bucket RAM of 64 points, reducer | every target met: setup +210.5 to +1,512.2 ps, hold +14.5 to +22.9 ps, no router violation, every net routed (each block in the MSM test plan) | as above | `make pnr-BLOCK` |
@@ -490,15 +493,14 @@ long runs with their wall times in the test plan as well.
   builds start only as its pool's workers free up. About 9,000 s of
   processor time go into the top-level cases of both engines (2,661 s and
   1,215 s), the deliberate test bugs (2,805 s) and the coverage runs.
-- The MSM engine's full-width top level misses 320 MHz in synthesis
-  (`make synth-msm`): worst setup slack -190.8 ps, total negative slack
-  -37,965.9 ps, on 320 endpoints, all in the reducer's rotating pick of
-  the next first-level chain, which feeds the decrement of that chain's
-  step count. Two rounds of RTL changes pipelined the loader's release
-  select, the descriptor queue's address add, the register block's read
-  data and the retry flag of `PERF_RETRIES`. The best figure reached was
-  -1.2 ps, before the retry flag was registered and the reducer's chains
-  were split. The path can be cut by applying the running flag after the
+- The MSM engine's full-width top level meets 320 MHz in synthesis
+  (`make synth-msm`) by 20.3 ps only, and its 192 endpoints within 100 ps
+  all lie in the reducer's rotating pick of the next first-level chain,
+  which feeds the decrement of that chain's step count. The same script on
+  the RTL before the change of the descriptor queue, which does not touch
+  that path, gave -190.8 ps (total negative slack -37,965.9 ps, 320
+  endpoints), so the figure moves by about 200 ps with changes elsewhere
+  in the block. The path can be cut by applying the running flag after the
   pick and registering the requests a cycle ahead, which was not tried.
 - `make synth-msm` times the twelve 384-bit multipliers through a model
   of the multiplier's registered boundary, with the worst bit of each bus
@@ -511,8 +513,9 @@ long runs with their wall times in the test plan as well.
 - The MSM reduced top level was laid out, proved equal to its RTL and run
   at gate level on the RTL before the last timing changes of the register
   block, queue and loader and the split of the reducer's chains (rows
-  marked (t)). On the current RTL only its synthesis and the synthesized
-  netlist's gate-level case have run.
+  marked (t)), and before the change of the descriptor queue. On the
+  current RTL only its synthesis and the synthesized netlist's gate-level
+  case have run.
 - Hold buffers make up most of the cells of the MSM units whose inputs go
   straight into registers or RAM write pins (the reducer has 20,695 cells
   in synthesis and about 102,000 after layout), because their input delays
