@@ -1017,16 +1017,19 @@ bugs.
      - 134, 135
    * - ``msm_control`` (CSR, queue, controller, top level, package)
      - control
-     - 144 to 158, 161
+     - 144 to 146, 148 to 155, 157, 158, 161 to 163
 
 That is 50 rows, 41 of them in control logic. Row 131 did not build and
-left the table. The unit rows are killed by their unit benches, and the
-rows of ``msm_control`` by the cheapest top-level case at ``FIELD_W`` 64
-that fails on them (``noncanon_first_infinity_y``,
-``noncanon_first_y_max``, ``noncanon_outside_bits``, ``interrupt`` and
-``registers``), or by the recoder or bucket RAM bench where a constant
-function of the package changes. The rows below are not killed by any
-simulation.
+left the table. Rows 147 and 156 left it when the queue came to keep the
+word of a failed status write and to offer its descriptor fetch only while
+enabled, because their lines were gone. ``mutants.py draw-due`` with seed
+1 then drew rows 162 and 163 for ``msm_control``, both in the CSR. The
+unit rows are killed by their unit benches, and the rows of
+``msm_control`` by the cheapest top-level case at ``FIELD_W`` 64 that
+fails on them (``noncanon_first_infinity_y``, ``noncanon_first_y_max``,
+``noncanon_outside_bits``, ``interrupt`` and ``registers``), or by the
+recoder or bucket RAM bench where a constant function of the package
+changes. The rows below are not killed by any simulation.
 
 .. list-table::
    :header-rows: 1
@@ -1067,6 +1070,10 @@ simulation.
        waits for the loader instead
      - waived, because the pass ends in the same cycle or one cycle later
        and nothing that the interface specifies changes
+   * - 163
+     - the CSR's assertion ``a_access_after_setup`` also accepts an access
+       after an idle cycle or after another access
+     - proved equivalent (``msm_csr_synth``)
 
 The proofs run at the narrow parameters of the table of proofs in the
 Bandoneon-NTT test plan, from all-zero registers. The proof of the adder
@@ -1078,7 +1085,14 @@ valids, the proof of row 130 gave no answer within 600 s at a modulus of
 1,021 or within 1,200 s at 127, and at 13 it found the designs different
 in the start values of the pipeline registers, before any valid sum.
 Row 104 is caught only by the width check of the lint, and its copy
-computes the same results.
+computes the same results. Row 163 lies on a continuation line of an
+assertion, which the draw does not recognise as part of one. It weakens a
+check of the APB master, and no case on a correct design can fail on it.
+It survived ``registers``, ``interrupt``, ``noncanon_first_infinity_y``,
+``noncanon_first_y_max``, ``noncanon_outside_bits`` and ``ring_rules``.
+Its proof reads the CSR as synthesis does, without assertions, so it
+shows that the synthesized logic is unchanged and not that the assertion
+still holds.
 
 A run of all 50 rows was not made. Rows 144 to 161 and rows 104, 107,
 122, 127 and 130 were run with ``mutants.py run`` on the merged RTL,
@@ -1087,6 +1101,16 @@ proved equivalent or waived as above (figures in the Bandoneon-NTT test
 plan, section Deliberate test bugs). The other unit rows were not run
 again here, and ``mutants.py follow`` found each of their lines on the
 merged RTL.
+
+After the queue change, the 16 rows of ``msm_control`` and directed rows
+``d4`` and ``d5``, which fault the enable gates of the fetch offer and of
+the kept status word, were run with ``mutants.py run`` on the changed
+queue and its cases. Every row was killed, proved equivalent or waived as
+above, and rows 158, ``d4`` and ``d5`` are the rows of the queue (figures
+in the Bandoneon-NTT test plan, section Deliberate test bugs). The same
+18 rows were run again after ``queue_error_status_abort`` gained an abort
+while the status word is kept, with the same outcomes in 173 s (347 s of
+CPU).
 
 Not tested
 ----------

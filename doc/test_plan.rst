@@ -708,9 +708,10 @@ like a survivor. Each proof was also run on a row of its unit that a bench
 or case kills, and reported that copy as not equivalent: rows 48 and 61
 for ``stream_issue_synth`` and ``dma_wr_tile_check``, 105 for
 ``sched_free_slot``, 132 for ``padd_steps_canonical``, 125 for
-``msm_dma_write_response`` and 154 for ``msm_ctrl_stop``. The proofs of
-rows 140 to 142 compare designs that synthesis reads as the same, and no
-copy was run against them that differs.
+``msm_dma_write_response``, 154 for ``msm_ctrl_stop`` and 162 for
+``msm_csr_synth``. The proofs of rows 140 to 142 compare designs that
+synthesis reads as the same, and no copy was run against them that
+differs.
 
 .. list-table::
    :header-rows: 1
@@ -776,6 +777,10 @@ copy was run against them that differs.
      - 149
      - ``bnt_msm_ctrl``
      - ``FIELD_W`` 8, ``PASSES`` 2
+   * - ``msm_csr_synth``
+     - 163
+     - ``bnt_msm_csr``
+     - ``FIELD_W`` 64
 
 Rows 49, 95, 141 and 142 change only checks that synthesis does not see
 (the factor stream's ``issue_valid_r`` feeds only simulation checks, row 95
@@ -804,6 +809,30 @@ for each row. ``make mutants`` runs them with the drawn rows.
      - the sequencer's wait for an earlier job's writes to the same
        destination (``st_go`` in ``bnt_seq_resident.sv``) is removed
      - ``case:dst_overtake_wreorder``
+   * - ``d2``
+     - the command queue keeps a descriptor fetch offered after
+       ``CTRL.ENABLE`` falls (``o_dfetch_valid``)
+     - ``case:queue_disable_fetch_w16``
+   * - ``d3``
+     - the command queue writes its kept status words while it is still
+       disabled (``swr_resume``)
+     - ``case:queue_status_kept_w16``
+   * - ``d4``
+     - the MSM queue offers its descriptor fetch in the cycle in which
+       the enable has fallen (``o_desc_valid``)
+     - MSM ``case:fetch_stop_sweep``
+   * - ``d5``
+     - the MSM queue offers the kept word of a failed status write before
+       it is enabled again (``o_status_valid``)
+     - MSM ``case:queue_error_status``
+
+Rows ``d2`` to ``d5`` were placed because no drawn row lies on the logic
+that keeps the outcomes behind a failed status write or gates the
+descriptor fetch with the enable. A fault that set the NTT queue's
+``report_armed_r`` without the enable low survived
+``queue_status_kept_w16`` and was not added. The queue error clears
+``CTRL.ENABLE`` in the cycle after the failed status write, so the
+dropped term only removes a cycle in which the resume cannot happen.
 
 Rows are drawn at about one for every 100 lines of logic (non-blank,
 non-comment lines) of each unit. A file belongs to the first unit whose
@@ -964,6 +993,43 @@ on their waivers. Rows 159 to 161 took 52 s (48 s of CPU) and were all
 killed. The proofs among them took from a few seconds (``msm_ctrl_stop``,
 ``mul_adder_blocks``) to about 190 s of CPU (``twiddle_synth``). The
 whole of ``make mutants`` was not run again.
+
+The command queue was then changed to keep the outcomes of jobs behind a
+failed status write and to withdraw a descriptor fetch not yet taken when
+``CTRL.ENABLE`` falls. ``mutants.py follow`` moved rows 20, 21, 22, 64 and
+139 to their new lines, and ``mutants.py count`` found no row due in
+``cmd_queue`` (488 lines of logic, five rows). ``queue_status_error`` was
+regenerated for the kept status words, and ``queue_status_kept_w16`` and
+``queue_disable_fetch_w16`` were added. The MSM queue was changed in the
+same way, and its rows are described in the Bandoneon MSM engine test
+plan, section Deliberate test bugs.
+
+``mutants.py run`` with the arguments of ``make mutants``, one job and
+``--ids`` took the five rows of ``cmd_queue``, the 16 rows of
+``msm_control`` and directed rows ``d2`` to ``d5`` on the RTL with both
+queue changes. The run took 389 s (604 s of CPU, the runs of their tests
+on the unchanged tree included).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outcome
+     - Rows
+   * - killed
+     - 20, 21, 22, 139, ``d2`` and ``d3`` of the NTT engine, and 144 to 146,
+       148, 150, 151, 153, 155, 157, 158, 161, 162, ``d4`` and ``d5`` of
+       the MSM engine
+   * - proved equivalent
+     - 149, 163
+   * - passed on a waiver
+     - 152, 154
+   * - proof not decided
+     - 64
+
+Rows 21, 22, 64 and 139 had been run once before on the changed queue,
+with the earlier ``queue_status_error``, and gave the same outcomes. Row 20
+was not run then, because its case had not yet been regenerated for the
+kept status words. The other rows of the table were not run on this RTL.
 
 After a change that moves lines or adds files, the table is brought up to
 date by this sequence, which changes nothing when nothing is due:
@@ -1638,20 +1704,25 @@ The checks below are missing or partial. Each is given with its reason.
 - Row 64 blocks descriptor fetches at a ring size of 1 instead of 0. The
   two terms differ only at a ring size of 0 or 1 while the fetch index
   differs from ``RING_HEAD``. A ``RING_SIZE`` write sets both to 0 and is
-  taken only while nothing is in flight, and the fetch index then moves
-  only by a fetch or by a restart from ``RING_TAIL``, which moves only
-  when a status write completes. The proof with free inputs was reported
-  to find the designs different in frame 19, and that difference needs a
-  status write done event without a status write, which the queue asserts
-  never to happen (``a_swr_done_expected``). Here the same proof ended
-  undecided after 513 s, and ``bmc3`` on its miter reached frame 8 before
-  it was stopped, so no trace was read. The proof now keeps the queue's
-  input rules and narrows the data (see the table of proofs), which
-  leaves 3,280 registers in the miter. ``dprove`` did not decide it in
-  412 s, and ``bmc3`` found no difference within 19 cycles of reset in
-  300 s. With APB write data of 16 bits the reduced miter had 2,882
-  registers, and ``pdr`` on it reached frame 29 in 207 s without an
-  answer.
+  taken only while the queue is disabled and nothing is in flight. The
+  fetch index then moves only by a fetch, by the return of a fetch
+  withdrawn when the enable falls, or by a restart from ``RING_TAIL``,
+  which moves only when a status write completes. The proof with free
+  inputs was reported to find the designs different in frame 19, and that
+  difference needs a status write done event without a status write, which
+  the queue asserts never to happen (``a_swr_done_expected``). Here the
+  same proof ended undecided after 513 s, and ``bmc3`` on its miter
+  reached frame 8 before it was stopped, so no trace was read. The proof
+  now keeps the queue's input rules and narrows the data (see the table of
+  proofs), which leaves 3,280 registers in the miter. ``dprove`` did not
+  decide it in 412 s, and ``bmc3`` found no difference within 19 cycles of
+  reset in 300 s. With APB write data of 16 bits the reduced miter had
+  2,882 registers, and ``pdr`` on it reached frame 29 in 207 s without an
+  answer. On the queue that keeps the outcomes behind a failed status
+  write, the proof ended undecided in each of three runs, after 140 s to
+  160 s with 3,282 registers in the miter, and ``pdr`` on the reduced
+  miter of the last run (2,763 registers) reached frame 35 in 900 s
+  without an answer.
 - Row 83 is waived by reading the RTL alone. No proof of the sequencer
   with the address generator was attempted.
 - Rows 152 and 154 of the MSM units are waived by reading the RTL alone.
