@@ -392,7 +392,7 @@ the 384-bit build.
 | MSM reduced top level, routed (t) | setup +261.0 ps, hold +11.6 ps, 554,703 cells, 252,558 um^2 core at 33.6%, no router violation, every net routed | no negative setup or hold slack, no router violation | `make pnr-bnt_msm_top` |
 | MSM multiplier at 384 bits, routed | setup +1,452.7 ps, hold -0.12 ps on one endpoint, 555,477 cells, 155,287 um^2 core at 53.5%, no router violation, every net routed | as above | `make pnr-bnt_mont_mul_384` |
 | MSM units, routed: register block, queue, controller, DMA, loader, scheduler, bucket RAM of 64 points, reducer | every target met: setup +210.5 to +1,512.2 ps, hold +14.5 to +22.9 ps, no router violation, every net routed (each block in the MSM test plan) | as above | `make pnr-BLOCK` |
-| equivalence of the MSM engine's routed netlists with their RTL | 10 of 10 proved: reduced top level (437 s) (t), multiplier (1,792 s), the units in 2 to 333 s; the reduced top level, controller, DMA and loader with unknown RTL values as don't care | every block proved | `make equiv-BLOCK` |
+| equivalence of the MSM engine's routed netlists with their RTL | 10 of 10 proved: reduced top level (437 s) (t), multiplier (1,792 s), the units in 1 to 333 s; the reduced top level, controller, DMA and loader with unknown RTL values as don't care | every block proved | `make equiv-BLOCK` |
 | gate-level case of the MSM reduced top level, from X | synthesized netlist: 1 passed, 168 checks, every control output known at each of 3 exits from reset; routed netlist (t): 1 passed | all pass | `make gls-msm-synth`, `make gls-msm` |
 | line and branch coverage of the MSM engine's RTL (`rtl/msm`) | 99.7% lines (1,185 of 1,188), 98.7% branches (517 of 524); every cover point bin hit except 5 known misses | at least 90% | `make coverage` (`coverage-msm`) |
 | deliberate test bugs of the MSM engine (50 rows of `mutants/table.csv`: 104 to 136 without 131, which does not build, and 144 to 161) | 43 killed (row 104 by the scheduler's width lint alone), 5 proved equivalent at narrow parameters (107, 122, 127, 130, 149), 2 survived and waived (152, 154) | every row killed or proved equivalent, at most two waived | `make mutants` |
@@ -428,6 +428,21 @@ long runs with their wall times in the test plan as well.
 - The gate-level runs are simulated without delays, so they check neither
   setup nor hold. Their check for unknown values covers the control
   outputs, not the address and data payloads.
+- No gate-level case of the NTT engine fails a status write or disables
+  the queue while a descriptor fetch waits, so at gate level the kept
+  status words and the withdrawn fetch are checked by the equivalence
+  proof of the routed netlist alone.
+- After a failed status write the reference model takes the job two ring
+  entries behind it as already fetched, which holds for the memory timing
+  of the cases that fail a status write but is not a rule of the
+  specification.
+- Status words kept after a failed status write keep `STATUS.BUSY` set, so
+  the ring registers cannot be written until they have been written, and
+  only a reset discards them when the ring's memory keeps failing.
+- `make test-mul` checks that every product takes exactly the multiplier's
+  latency parameter (34 cycles, and 40 at 384 bits), but does not compare
+  that parameter with the target of at most 36 cycles, so a longer
+  pipeline would still pass.
 - `make test-long-2p24` (256 bits) has not been run to its end. It takes
   five hours or more in the simulator and ran on the RTL before release
   1.0 (the row marked (p)). The 2^24-point coset round trip at 64 bits
