@@ -1094,11 +1094,11 @@ Its proof reads the CSR as synthesis does, without assertions, so it
 shows that the synthesized logic is unchanged and not that the assertion
 still holds.
 
-A run of all 50 rows was not made. Rows 144 to 161 and rows 104, 107,
-122, 127 and 130 were run with ``mutants.py run`` on the merged RTL,
-together with the NTT rows of the same draw, and every one was killed,
-proved equivalent or waived as above (figures in the Bandoneon-NTT test
-plan, section Deliberate test bugs). The other unit rows were not run
+Before the queue change no run took all 50 rows. Rows 144 to 161 and rows
+104, 107, 122, 127 and 130 were run with ``mutants.py run`` on the merged
+RTL, together with the NTT rows of the same draw, and every one was
+killed, proved equivalent or waived as above (figures in the Bandoneon-NTT
+test plan, section Deliberate test bugs). The other unit rows were not run
 again here, and ``mutants.py follow`` found each of their lines on the
 merged RTL.
 
@@ -1110,7 +1110,9 @@ above, and rows 158, ``d4`` and ``d5`` are the rows of the queue (figures
 in the Bandoneon-NTT test plan, section Deliberate test bugs). The same
 18 rows were run again after ``queue_error_status_abort`` gained an abort
 while the status word is kept, with the same outcomes in 173 s (347 s of
-CPU).
+CPU). ``make mutants`` then ran all 50 rows and ``d4`` and ``d5`` with
+the NTT rows on that RTL, and each MSM row was again killed, proved
+equivalent or waived as above.
 
 Not tested
 ----------

@@ -1029,7 +1029,30 @@ on the unchanged tree included).
 Rows 21, 22, 64 and 139 had been run once before on the changed queue,
 with the earlier ``queue_status_error``, and gave the same outcomes. Row 20
 was not run then, because its case had not yet been regenerated for the
-kept status words. The other rows of the table were not run on this RTL.
+kept status words.
+
+``make mutants MUTANT_JOBS=1`` then ran every row of the table and of
+``mutants/directed.csv`` on the same RTL, 145 rows in 1,116 s (1,717 s of
+CPU), and passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outcome
+     - NTT rows
+     - MSM rows
+   * - killed
+     - 84, ``d1`` to ``d3`` among them
+     - 44, ``d4`` and ``d5`` among them
+   * - proved equivalent
+     - 49, 95, 140, 141, 142
+     - 107, 122, 127, 130, 149, 163
+   * - passed on a waiver
+     - 29, 83
+     - 152, 154
+   * - proof not decided, listed as unresolved
+     - 62, 64
+     -
 
 After a change that moves lines or adds files, the table is brought up to
 date by this sequence, which changes nothing when nothing is due:
@@ -1077,7 +1100,7 @@ product unchanged, and only the width check of ``lint-narrow`` fails on
 them. Row 3 left the table when the multiplier's Karatsuba leaves were
 rewritten and its line was gone.
 
-The last run of ``make mutants MUTANT_JOBS=4`` took the 84 rows of the
+An earlier run of ``make mutants MUTANT_JOBS=4`` took the 84 rows of the
 table and the directed row, in 886 s (1,686 s of CPU).
 
 .. list-table::
@@ -1719,7 +1742,7 @@ The checks below are missing or partial. Each is given with its reason.
   reset in 300 s. With APB write data of 16 bits the reduced miter had
   2,882 registers, and ``pdr`` on it reached frame 29 in 207 s without an
   answer. On the queue that keeps the outcomes behind a failed status
-  write, the proof ended undecided in each of three runs, after 140 s to
+  write, the proof ended undecided in each of four runs, after 130 s to
   160 s with 3,282 registers in the miter, and ``pdr`` on the reduced
   miter of the last run (2,763 registers) reached frame 35 in 900 s
   without an answer.
