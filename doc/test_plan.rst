@@ -1299,14 +1299,15 @@ The coverage builds, ``make formal``, ``make formal-sim`` and the whole
 ``make mutants`` were not measured step by step here. Their last figures
 are given in their own sections.
 
-``.ci/run`` in a clean clone with an empty ``HOME`` on an otherwise idle
-8-core machine passed in 32 min 48 s with coverage on a quarter of the
-cores, and in 32 min 43 s with each engine's coverage on half of them, so
-it misses the half hour. In both runs the NTT engine's coverage ended last,
-its thirteen builds started only as its pool's workers freed up. The runs
-took 2,661 s of processor time for the NTT top-level cases, 1,215 s for
-the MSM top-level cases, 126 s for the full-width MSM case, and 2,805 s
-(1,395 s of wall-clock time) for the deliberate test bugs.
+``.ci/run`` in a clean clone with an empty ``HOME``, on the 8-core machine
+with no other run, passed in 18 min 24 s after the change of both
+descriptor queues. The runs took 1,175 s of processor time for the NTT
+top-level cases, 563 s for the MSM top-level cases, 60 s for the
+full-width MSM case, and 1,554 s (845 s of wall-clock time) for the
+deliberate test bugs. The two runs before it, on the RTL before that
+change, took 32 min 48 s and 32 min 43 s, with 2,661 s and 1,215 s for the
+top-level cases of the two engines, on a machine that later runs showed to
+be several times slower for the same simulations.
 
 Long runs
 ---------

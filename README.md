@@ -356,12 +356,12 @@ change leaves untouched.
 | equivalence of routed netlists with their RTL | 6 of 6 blocks proved: multiplier (1,063 s on one thread), lane (394 s on one thread), twiddle unit (485 s), read DMA (6 s), write DMA (6 s), reduced top level (104 s, unknown RTL values as don't care) | every block proved | `make equiv`, for the multiplier, the lane, the twiddle unit and the reduced top level `make equiv-bnt_mont_mul`, `make equiv-bnt_lane`, `make equiv-bnt_twiddle` and `make equiv-bnt_top` |
 | gate-level cases, routed reduced top level, from X | 4 passed, 0 failed | all pass | `make gls` |
 | gate-level cases, synthesized reduced top level, from X | 4 passed, 0 failed | all pass | `make gls-synth` |
-| line and branch coverage of the NTT engine's RTL | 99.4% lines (2,574 of 2,590), 98.7% branches (1,102 of 1,116) | at least 90% | `make coverage` (`coverage-ntt`) |
-| top-level cases | 148 passed, 0 failed in `make test`; 7 passed, 0 failed in `make test-release` | all pass | `make test`, `make test-release` |
+| line and branch coverage of the NTT engine's RTL | 99.3% lines (2,581 of 2,598), 98.7% branches (1,108 of 1,123) | at least 90% | `make coverage` (`coverage-ntt`) |
+| top-level cases | 150 passed, 0 failed in `make test`; 7 passed, 0 failed in `make test-release` | all pass | `make test`, `make test-release` |
 | deliberate test bugs of the NTT engine (90 rows of `mutants/table.csv`, rows 3, 71 and 98 having left with their lines as `mutants/left.csv` records, and 3 of `mutants/directed.csv`) | 84 killed (the three directed rows among them), 5 proved equivalent, 2 survived and waived, 2 unresolved and listed in `mutants/unresolved.csv` (rows 62 and 64, whose proofs are not decided) | every row killed or proved equivalent, at most two waived | `make mutants` |
 | proofs of both engines | 26 passed: 17 unbounded (the FIFO at depths 3, 4 and 16, six parts of the multiplier, the MSM scheduler at retry queues of 3, 4 and 8, the MSM reducer at four builds, the MSM loader's release order), 7 bounded at depths 8 to 36 (the MSM loader's lowest offender at 16, the command queue with failed status writes at 28), and cover searches for the reach of those two bounded proofs | every proof passes | `make formal` |
 | sequencer proof in slot order (`seq.owners`) | passed, bounded at depth 20, 203 s | passes | `make formal-long` |
-| time of `.ci/run` in a clean clone with an empty `HOME`, 8 cores, both engines | 32 min 43 s, passed (32 min 48 s in the run before, with coverage on a quarter of the cores) | about half an hour | `.ci/run` |
+| time of `.ci/run` in a clean clone with an empty `HOME`, 8 cores, both engines | 18 min 24 s, passed | about half an hour | `.ci/run` |
 
 The MSM engine's figures below were measured on the RTL of this tree,
 except the rows marked (t). Those were measured on an earlier RTL of this
@@ -394,7 +394,7 @@ the 384-bit build.
 | MSM units, routed: register block, queue, controller, DMA, loader, scheduler, bucket RAM of 64 points, reducer | every target met: setup +210.5 to +1,512.2 ps, hold +14.5 to +22.9 ps, no router violation, every net routed (each block in the MSM test plan) | as above | `make pnr-BLOCK` |
 | equivalence of the MSM engine's routed netlists with their RTL | 10 of 10 proved: reduced top level (437 s) (t), multiplier (1,792 s), the units in 1 to 333 s; the reduced top level, controller, DMA and loader with unknown RTL values as don't care | every block proved | `make equiv-BLOCK` |
 | gate-level case of the MSM reduced top level, from X | synthesized netlist: 1 passed, 168 checks, every control output known at each of 3 exits from reset; routed netlist (t): 1 passed | all pass | `make gls-msm-synth`, `make gls-msm` |
-| line and branch coverage of the MSM engine's RTL (`rtl/msm`) | 99.7% lines (1,185 of 1,188), 98.7% branches (517 of 524); every cover point bin hit except 5 known misses | at least 90% | `make coverage` (`coverage-msm`) |
+| line and branch coverage of the MSM engine's RTL (`rtl/msm`) | 99.7% lines (1,190 of 1,194), 98.7% branches (521 of 528); every cover point bin hit except 5 known misses | at least 90% | `make coverage` (`coverage-msm`) |
 | deliberate test bugs of the MSM engine (50 rows of `mutants/table.csv`: 104 to 136 without 131, which does not build, and 144 to 163 without 147 and 156, whose lines are gone, and rows d4 and d5 of `mutants/directed.csv`) | 44 killed (row 104 by the scheduler's width lint alone, d4 and d5 among them), 6 proved equivalent (107, 122, 127, 130 and 149 at narrow parameters, 163 on the synthesized view), 2 survived and waived (152, 154) | every row killed or proved equivalent, at most two waived | `make mutants` |
 
 Synthesis slacks are by ideal clocks, before any repair, as the synthesis
@@ -510,15 +510,6 @@ long runs with their wall times in the test plan as well.
   narrow parameters (the adder steps at `FIELD_W` 12 with a modulus of 13,
   inputs held below the modulus and sums compared with their valids), and
   row 104 is caught only by the width check of the scheduler's lint.
-- CI aims at half an hour, because it runs coverage, the proofs and the
-  deliberate test bugs beside lint, the tests and the design rule check.
-  `.ci/run` passed in 32 min 48 s and, with each engine's coverage given
-  half of the cores, in 32 min 43 s, in a clean clone on an otherwise idle
-  8-core machine, so it misses that aim by about three minutes. The last
-  step to end is the NTT engine's coverage, whose thirteen Verilator
-  builds start only as its pool's workers free up. About 9,000 s of
-  processor time go into the top-level cases of both engines (2,661 s and
-  1,215 s), the deliberate test bugs (2,805 s) and the coverage runs.
 - The MSM engine's full-width top level meets 320 MHz in synthesis
   (`make synth-msm`) by 20.3 ps only, and its 192 endpoints within 100 ps
   all lie in the reducer's rotating pick of the next first-level chain,
