@@ -1306,8 +1306,10 @@ top-level cases, 563 s for the MSM top-level cases, 60 s for the
 full-width MSM case, and 1,554 s (845 s of wall-clock time) for the
 deliberate test bugs. The two runs before it, on the RTL before that
 change, took 32 min 48 s and 32 min 43 s, with 2,661 s and 1,215 s for the
-top-level cases of the two engines, on a machine that later runs showed to
-be several times slower for the same simulations.
+top-level cases of the two engines. The cause of the difference was not
+established. Other runs repeated on this machine also took a fraction of
+their recorded wall times (``make test-release`` 2 min 26 s against
+23 min 5 s).
 
 Long runs
 ---------
