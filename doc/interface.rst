@@ -497,10 +497,11 @@ While ``CTRL.ENABLE`` is 1, the block fetches the descriptor at its fetch
 index whenever the ring is not empty at that index and fewer than three
 jobs are in flight. Descriptors are fetched one at a time. A job is in
 flight from the first cycle in which its descriptor fetch is on the read
-address channel (``o_axi_arvalid`` high with ARID 31) until the B response
-of its status write. ``STATUS.JOBS`` and ``STATUS.BUSY`` count it from that
-first cycle until the second cycle after the B response, when it leaves
-them.
+address channel (``o_axi_arvalid`` high with ARID 31) until the OKAY B
+response of its status write, or until the last beat of its descriptor
+fetch if that fetch fails. ``STATUS.JOBS`` and ``STATUS.BUSY`` count it
+from that first cycle until the second cycle after that response or beat,
+when it leaves them.
 
 Clearing ``CTRL.ENABLE`` stops further fetches, and the jobs in flight
 complete normally. A descriptor fetch can still start on the read address
