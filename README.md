@@ -322,8 +322,8 @@ The command queue was changed after that, so that jobs behind a failed
 status write keep their outcomes and a descriptor fetch not yet taken is
 withdrawn when the queue is disabled. The rows marked (m) or (p) also
 predate that change. The other rows were measured on it, except those of
-the multiplier, the lane, the twiddle unit and the DMAs, units that the
-change leaves untouched.
+units that the change leaves untouched: the multiplier, the lane, the
+twiddle unit, the DMAs and the sequencer proof in slot order.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
