@@ -39,6 +39,11 @@ $(error MSM_MUL_LATENCY not found once in rtl/msm/bnt_msm_pkg.sv)
 endif
 MUL_LATENCY_384 := $(MSM_MUL_LATENCY)
 MUL_LATENCY_64q := $(MSM_MUL_LATENCY)
+# the latency targets of the interface specifications (section Performance), which the multiplier
+# bench compares with the latency it measures: at most 36 cycles for the NTT engine's multiplier
+# and at most 40 for the MSM engine's
+$(foreach build,$(MUL_WIDTHS),$(eval MUL_LATENCY_TARGET_$(build) := 36))
+$(foreach build,$(MUL_MSM_BUILDS),$(eval MUL_LATENCY_TARGET_$(build) := 40))
 MUL_384_GENERICS := -GFIELD_W=384 "-GMODULUS=384'h$(subst 0x,,$(MUL_MODULUS_384))" \
   -GLATENCY=$(MUL_LATENCY_384)
 MUL_FILES := rtl/bnt_pkg.sv -F rtl/mont_mul.f dv/mul/bnt_mont_mul_tb.sv
@@ -158,8 +163,11 @@ test-mul-%:
 	  --modulus $(MUL_MODULUS_$*) --seed $(SEED)
 	$(call SIM_RUN,bnt_mont_mul_tb,bnt_mont_mul,$(SEED)) $(MUL_FILES) \
 	  -GFIELD_W=$(or $(MUL_WIDTH_$*),$*) "-GMODULUS=384'h$(subst 0x,,$(MUL_MODULUS_$*))" \
-	  $(if $(MUL_LATENCY_$*),-GLATENCY=$(MUL_LATENCY_$*)) +VECTORS=$(BUILD)/mul/$* \
+	  $(if $(MUL_LATENCY_$*),-GLATENCY=$(MUL_LATENCY_$*)) -GLATENCY_TARGET=$(MUL_LATENCY_TARGET_$*) \
+	  +VECTORS=$(BUILD)/mul/$* \
 	  > $(BUILD)/mul/$*/sim.log 2>&1 || (tail -20 $(BUILD)/mul/$*/sim.log; false)
+	grep -E '^mont_mul: latency [0-9]+ to [0-9]+ cycles over [1-9][0-9]* products, target at most [0-9]+$$' \
+	  $(BUILD)/mul/$*/sim.log
 	grep -E '^mont_mul: [1-9][0-9]* passed, 0 failed$$' $(BUILD)/mul/$*/sim.log
 
 test-lane: $(addprefix test-lane-,$(MUL_WIDTHS))

@@ -19,11 +19,22 @@ testbenches (``make test-units``), which are not part of the coverage
 figures below.
 
 The multiplier testbench compares every product with the Python model of
-``dv/mul/mul_vectors.py`` and checks the latency of each one. It runs the
-NTT engine's builds at 16, 32, 64 and 256 bits with ``LATENCY`` 34, and the
+``dv/mul/mul_vectors.py`` and measures the latency of each one, from the
+cycle it is issued to the cycle its result comes out. It runs the NTT
+engine's builds at 16, 32, 64 and 256 bits with ``LATENCY`` 34, and the
 MSM engine's builds at 384 bits with the BLS12-381 base field prime and at
 64 bits with the test prime 0x3fffffffffffffc7, both with ``LATENCY`` 40
-(``make test-mul-384`` and ``make test-mul-64q``). Each build takes the
+(``make test-mul-384`` and ``make test-mul-64q``). A product fails when
+its latency is above the specification's target, given to the testbench
+as its own parameter ``LATENCY_TARGET`` (at most 36 cycles for the NTT
+engine's builds and 40 for the MSM engine's, set in the Makefile), or when
+it differs from ``LATENCY``. The testbench stops when ``LATENCY_TARGET`` is
+not set and fails when no product came out, and the log gives the least
+and greatest latency measured. Runs outside the suite showed the target
+check failing: ``test-mul-256`` with the target set to 33 cycles, and
+``test-mul-256`` and ``test-mul-384`` with the multiplier padded two cycles
+past their targets (``LATENCY`` 38 and 42), each failed with ``took N
+cycles, above the target``; padded to 36 cycles, ``test-mul-256`` passed. Each build takes the
 operands 0, 1 and p-1 in all nine pairs, one product each whose sum before
 the subtraction is p+1, p+2, p+3, p-1, p-2 and p-3, the 8 pairs of fewest and
 the 8 of most carry from the dropped columns out of 2,000 random ones, and

@@ -4,6 +4,8 @@ module bnt_mont_mul_tb;
   parameter int unsigned FIELD_W = 256;
   parameter logic [MUL_MAX_W-1:0] MODULUS = MUL_MAX_W'(BLS_P);
   parameter int unsigned LATENCY = MUL_LATENCY;
+  // target kept apart from LATENCY so that a longer pipeline fails, and zero stops the bench
+  parameter int unsigned LATENCY_TARGET = 0;
 
   localparam int unsigned MAX_VECTORS = 16384;
   localparam int unsigned TAG_W = 32;
@@ -39,6 +41,10 @@ module bnt_mont_mul_tb;
   int unsigned                   failed;
   longint unsigned               cycle;
   longint unsigned               watchdog_limit;
+  longint unsigned               latency;
+  longint unsigned               latency_min;
+  longint unsigned               latency_max;
+  int unsigned                   measured;
 
   bnt_mont_mul #(
       .FIELD_W(FIELD_W),
@@ -88,8 +94,19 @@ module bnt_mont_mul_tb;
         end else begin
           returned[tag_out] = 1'b1;
           pending--;
-          if (cycle - issue_cycle[tag_out] != 64'(LATENCY)) begin
-            fail($sformatf("tag %0d took %0d cycles", tag_out, cycle - issue_cycle[tag_out]));
+          latency = cycle - issue_cycle[tag_out];
+          if (measured == 0 || latency < latency_min) latency_min = latency;
+          if (measured == 0 || latency > latency_max) latency_max = latency;
+          measured++;
+          if (latency > 64'(LATENCY_TARGET)) begin
+            fail($sformatf(
+                 "tag %0d took %0d cycles, above the target of at most %0d",
+                 tag_out,
+                 latency,
+                 LATENCY_TARGET
+                 ));
+          end else if (latency != 64'(LATENCY)) begin
+            fail($sformatf("tag %0d took %0d cycles, LATENCY is %0d", tag_out, latency, LATENCY));
           end else if (c_out !== c_mem[vector_of_tag[tag_out]][FIELD_W-1:0]) begin
             fail($sformatf(
                  "vector %0d: a %0h b %0h gave %0h, expected %0h",
@@ -146,6 +163,9 @@ module bnt_mont_mul_tb;
     string dir;
 
     cycle = 0;
+    measured = 0;
+    latency_min = 0;
+    latency_max = 0;
     passed = 0;
     failed = 0;
     next_tag = 0;
@@ -154,6 +174,7 @@ module bnt_mont_mul_tb;
     valid_in = 1'b0;
     rst_n = 1'b0;
 
+    if (LATENCY_TARGET == 0) $fatal(1, "mont_mul: the latency target LATENCY_TARGET is not set");
     if (!$value$plusargs("VECTORS=%s", dir)) $fatal(1, "mont_mul: +VECTORS=<folder> is missing");
     $readmemh({dir, "/count.hex"}, count_mem);
     vector_count = count_mem[0];
@@ -185,6 +206,9 @@ module bnt_mont_mul_tb;
       if (!flushed[t] && !returned[t]) fail($sformatf("tag %0d never came out", t));
     end
 
+    if (measured == 0) fail("no product came out, so no latency was measured");
+    $display("mont_mul: latency %0d to %0d cycles over %0d products, target at most %0d",
+             latency_min, latency_max, measured, LATENCY_TARGET);
     $display("mont_mul: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "mont_mul: %0d failures", failed);
     $finish;

@@ -343,7 +343,7 @@ twiddle unit, the DMAs and the sequencer proof in slot order.
 | bit-reversal pass, `LOG_ONCHIP` 12, 2^14 elements, write responses after 150 cycles | 5,032 cycles per 2^12 elements (5,517 with 20% ready stalls) | none | `make test-reversal` (`test-reversal-rate`) |
 | twiddle stage tables of a 2^12-point job | 4,352 cycles | fits under the compute of the previous job | `make test-twiddle` |
 | factor table of one column batch, `LOG_ONCHIP` 12, with or without coset | 4,269 cycles | under the 4,608 cycles of the batch's stages at 4 lanes | `make test-twiddle` |
-| multiplier latency | 34 cycles | at most 36 | `make test-mul` |
+| multiplier latency | 34 cycles for every product at 16, 32, 64 and 256 bits, and a product above 36 fails the case | at most 36 | `make test-mul` |
 | multiplier, 256 bits, slow corner, 3,125 ps | worst setup slack +671.6 ps, 232,640 cells, 36,450.3 um^2 | no negative slack | `make synth-mul` |
 | lane, 256 bits, slow corner, 3,125 ps | worst setup slack +711.3 ps, 297,966 cells, 46,697 um^2 | no negative slack | `make synth-lane` |
 | full design, 4 lanes, 2^12 scratchpad, slow corner, 3,125 ps | worst setup slack +136.7 ps, total negative slack 0, 1,578,711 cells, 387,086 um^2 | no negative slack | `make synth` |
@@ -384,7 +384,7 @@ the 384-bit build.
 | reduction of one pass of four windows, default windows | 6,309 cycles; combination of the 26 window results 25,669 cycles | none | `make test-msm-reduce-c10k4s16r` |
 | point adder | one addition a cycle, latency 89 cycles, results equal to the model (2,133 sums at 64 bits, 433 at 384 bits, 75 of them also against py_ecc) | one a cycle, at most 120 cycles | `make test-msm-padd` |
 | point adder logic outside its multipliers, 384 bits, slow corner, 3,125 ps | worst setup slack +27.95 ps, 227,072 cells, 32,091 um^2 | no negative slack | `make synth-msm-padd` |
-| multiplier at 384 bits | latency 40 cycles (39 of logic), 3,115 products correct | at most 40 cycles | `make test-mul` (`test-mul-384`) |
+| multiplier at 384 bits | latency 40 cycles (39 of logic), 3,115 products correct, and a product above 40 cycles fails the case | at most 40 cycles | `make test-mul` (`test-mul-384`) |
 | multiplier, 384 bits, slow corner, 3,125 ps | worst setup slack +794.9 ps, 497,016 cells, 77,719.7 um^2 | no negative slack | `make synth-mul-384` |
 | MSM top-level cases at `FIELD_W` 64 | 75 passed, 1 failed and listed in `dv/msm/known_failures.txt` (`read_ids_all_in_use`, see known issues) | all pass | `make test-msm-top` |
 | MSM top-level cases at 384 bits on BLS12-381 | 7 passed, 0 failed (t); `bls_ci_n2` passed | all pass | `make test-msm-top-384`, `make test-msm-top-384-ci` |
@@ -439,10 +439,6 @@ long runs with their wall times in the test plan as well.
 - Status words kept after a failed status write keep `STATUS.BUSY` set, so
   the ring registers cannot be written until they have been written, and
   only a reset discards them when the ring's memory keeps failing.
-- `make test-mul` checks that every product takes exactly the multiplier's
-  latency parameter (34 cycles, and 40 at 384 bits), but does not compare
-  that parameter with the target of at most 36 cycles, so a longer
-  pipeline would still pass.
 - `make test-long-2p24` (256 bits) has not been run to its end. It takes
   five hours or more in the simulator and ran on the RTL before release
   1.0 (the row marked (p)). The 2^24-point coset round trip at 64 bits
