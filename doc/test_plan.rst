@@ -28,13 +28,21 @@ MSM engine's builds at 384 bits with the BLS12-381 base field prime and at
 its latency is above the specification's target, given to the testbench
 as its own parameter ``LATENCY_TARGET`` (at most 36 cycles for the NTT
 engine's builds and 40 for the MSM engine's, set in the Makefile), or when
-it differs from ``LATENCY``. The testbench stops when ``LATENCY_TARGET`` is
-not set and fails when no product came out, and the log gives the least
-and greatest latency measured. Runs outside the suite showed the target
-check failing: ``test-mul-256`` with the target set to 33 cycles, and
-``test-mul-256`` and ``test-mul-384`` with the multiplier padded two cycles
-past their targets (``LATENCY`` 38 and 42), each failed with ``took N
-cycles, above the target``; padded to 36 cycles, ``test-mul-256`` passed. Each build takes the
+it differs from ``LATENCY``. A reset drops only the products still inside
+the pipeline, and a product older than either bound when a reset starts
+fails. The testbench stops when ``LATENCY_TARGET`` is not set, and the log
+gives the least and greatest latency measured.
+
+Runs outside the suite showed these checks failing. ``test-mul-256`` with
+the target set to 33 cycles, and ``test-mul-256`` and ``test-mul-384``
+with the multiplier padded two cycles past their targets (``LATENCY`` 38
+and 42), each failed with ``took N cycles, above the target``. Padded to
+36 cycles, ``test-mul-256`` passed. A behavioural stand-in for the
+multiplier, outside the repository, was run on the testbench at 256 and
+384 bits. It failed when every product, one in 100 or one in 1,000 took
+longer than the target, when a product was dropped, when no product came
+out, and when products were late or dropped in the run just before the
+mid-run reset. The last of these passed before the reset check was added. Each build takes the
 operands 0, 1 and p-1 in all nine pairs, one product each whose sum before
 the subtraction is p+1, p+2, p+3, p-1, p-2 and p-3, the 8 pairs of fewest and
 the 8 of most carry from the dropped columns out of 2,000 random ones, and
