@@ -439,6 +439,27 @@ long runs with their wall times in the test plan as well.
 - Status words kept after a failed status write keep `STATUS.BUSY` set, so
   the ring registers cannot be written until they have been written, and
   only a reset discards them when the ring's memory keeps failing.
+- `make test-msm-padd` checks that every sum takes exactly the adder's own
+  `PADD_LATENCY` (89 cycles) and does not compare the latency with the
+  target of at most 120 cycles, so a longer adder would still pass. A copy
+  with `PADD_LATENCY` 125 passed `make test-msm-padd-64`.
+- The build time of the twiddle unit's stage tables (4,352 cycles at 2^12
+  points) is printed by `make test-twiddle` and compared with no bound, so
+  no test fails when the tables stop fitting under the compute of the
+  previous job.
+- The layout target of one block (`make pnr-BLOCK`) fails only when the
+  flow stops. Slack and router violations are judged by `make pnr` and
+  `make pnr-report-msm`, which read the layout reports, and they judge
+  setup at the WC corner and hold at the BC corner only. The setup slack at
+  BC and the hold slack at WC given above are read from the reports, not
+  judged.
+- The time of `.ci/run` is measured outside it, and no step compares it
+  with half an hour.
+- The MSM engine's adder utilization is `PERF_ADDS` over `PERF_CYCLES`,
+  both counters of the block. The cases check `PERF_ADDS` from below and
+  `PERF_CYCLES` only for being nonzero, and the testbench's own job cycles
+  are printed but not compared with them, so a cycle counter that counts
+  short would raise the figure unseen.
 - `make test-long-2p24` (256 bits) has not been run to its end. It takes
   five hours or more in the simulator and ran on the RTL before release
   1.0 (the row marked (p)). The 2^24-point coset round trip at 64 bits
