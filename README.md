@@ -361,7 +361,7 @@ twiddle unit, the DMAs and the sequencer proof in slot order.
 | deliberate test bugs of the NTT engine (90 rows of `mutants/table.csv`, rows 3, 71 and 98 having left with their lines as `mutants/left.csv` records, and 3 of `mutants/directed.csv`) | 84 killed (the three directed rows among them), 5 proved equivalent, 2 survived and waived, 2 unresolved and listed in `mutants/unresolved.csv` (rows 62 and 64, whose proofs are not decided) | every row killed or proved equivalent, at most two waived | `make mutants` |
 | proofs of both engines | 26 passed: 17 unbounded (the FIFO at depths 3, 4 and 16, six parts of the multiplier, the MSM scheduler at retry queues of 3, 4 and 8, the MSM reducer at four builds, the MSM loader's release order), 7 bounded at depths 8 to 36 (the MSM loader's lowest offender at 16, the command queue with failed status writes at 28), and cover searches for the reach of those two bounded proofs | every proof passes | `make formal` |
 | sequencer proof in slot order (`seq.owners`) | passed, bounded at depth 20, 203 s | passes | `make formal-long` |
-| time of `.ci/run` in a clean clone with an empty `HOME`, 8 cores, both engines | 18 min 24 s, passed | about half an hour | `.ci/run` |
+| time of `.ci/run` in a clean clone with an empty `HOME`, 8 cores, both engines | 27 min 37 s, passed | about half an hour | `.ci/run` |
 
 The MSM engine's figures below were measured on the RTL of this tree,
 except the rows marked (t). Those were measured on an earlier RTL of this
