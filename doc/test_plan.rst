@@ -1330,6 +1330,15 @@ established. Other runs repeated on this machine also took a fraction of
 their recorded wall times (``make test-release`` 2 min 26 s against
 23 min 5 s).
 
+After the multiplier testbench was given its latency target, ``.ci/run``
+passed in 27 min 37 s in the same way, with the same results. Its runs
+took 2,108 s of processor time for the NTT top-level cases, 1,059 s for
+the MSM top-level cases, 107 s for the full-width MSM case and 2,384 s
+(1,335 s of wall-clock time) for the deliberate test bugs. The change adds
+seconds of simulation, and the top-level cases took nearly twice the
+processor time of the run before on the same RTL. The cause was not
+established.
+
 Long runs
 ---------
 
