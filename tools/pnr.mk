@@ -27,17 +27,27 @@ PNR_SDC = $(call PNR_SETTING,$(1),SDC_FILE)
 PNR_PARAMS = $(call PNR_PAIRS,$(call PNR_SETTING,$(1),VERILOG_TOP_PARAMS))
 PNR_FLOW = $(call PNR_FLOW_MAKE,$(1)) SYNTH_NETLIST_FILES=$(call PNR_WORK,$(1))/synth/$(2).v
 
-.PHONY: pnr pnr-report-msm $(addprefix pnr-,$(PNR_BLOCKS))
+.PHONY: pnr pnr-report pnr-report-msm $(addprefix pnr-,$(PNR_BLOCKS)) \
+  $(addprefix pnr-layout-,$(PNR_BLOCKS))
 
-pnr: $(addprefix pnr-,$(PNR_BLOCKS))
+# The judge fails a block on a negative setup or hold slack at either corner, a router
+# violation, an unrouted net or a report it cannot read. make pnr lays out every block and
+# then judges them all in one table; make pnr-BLOCK lays out one block and judges it.
+pnr: $(addprefix pnr-layout-,$(PNR_BLOCKS))
 	$(PYTHON) tools/pnr_report.py $(foreach block,$(PNR_BLOCKS),$(call PNR_WORK,$(block)))
 
-# summary of the MSM engine's blocks as laid out, without running them again
+$(addprefix pnr-,$(PNR_BLOCKS)): pnr-%: pnr-layout-%
+	$(PYTHON) tools/pnr_report.py $(call PNR_WORK,$*)
+
+# the judge on the blocks as laid out, without running them again
+pnr-report:
+	$(PYTHON) tools/pnr_report.py $(foreach block,$(PNR_BLOCKS),$(call PNR_WORK,$(block)))
+
 pnr-report-msm:
 	$(PYTHON) tools/pnr_report.py $(foreach block,$(PNR_MSM_BLOCKS),$(call PNR_WORK,$(block)))
 
 # A netlist that misses the clock in synthesis still goes on to layout, which times it again.
-$(addprefix pnr-,$(PNR_BLOCKS)): pnr-%:
+$(addprefix pnr-layout-,$(PNR_BLOCKS)): pnr-layout-%:
 	rm -rf $(addprefix $(call PNR_WORK,$*)/,synth results logs reports objects end_time)
 	mkdir -p $(call PNR_WORK,$*)/synth
 	date +%s > $(call PNR_WORK,$*)/start_time

@@ -5,8 +5,8 @@ import sys
 from pathlib import Path
 
 PLATFORM = "asap7"
-SETUP_CORNER = "WC"
-HOLD_CORNER = "BC"
+# every block is signed off at both corners: setup and hold are judged at each
+CORNERS = ("WC", "BC")
 
 SIGNOFF_KEYS = {
     "setup_worst_slack": 2,
@@ -45,7 +45,7 @@ def read_signoff(path):
         key = words[0] if len(words) == 2 else (words[0], words[1])
         figures[key] = value
     for key, fields in SIGNOFF_KEYS.items():
-        wanted = [(key, SETUP_CORNER), (key, HOLD_CORNER)] if fields == 2 else [key]
+        wanted = [(key, corner) for corner in CORNERS] if fields == 2 else [key]
         for item in wanted:
             if item not in figures:
                 raise ReportError(f"{path}: no line for {item}")
@@ -84,10 +84,10 @@ def summarize(work):
     figures["drc"] = read_router_violations(logs / "5_2_route.log")
     figures["seconds"] = read_run_time(work)
     misses = []
-    if figures[("setup_worst_slack", SETUP_CORNER)] < 0:
-        misses.append("setup")
-    if figures[("hold_worst_slack", HOLD_CORNER)] < 0:
-        misses.append("hold")
+    for check in ("setup", "hold"):
+        for corner in CORNERS:
+            if figures[(f"{check}_worst_slack", corner)] < 0:
+                misses.append(f"{check} {corner}")
     if figures["drc"] > 0:
         misses.append("drc")
     if figures["unrouted_nets"] > 0:
@@ -100,8 +100,10 @@ def main():
     parser.add_argument("work", nargs="+", type=Path, help="flow work folder of a block")
     args = parser.parse_args()
 
-    header = ("block", "setup ws", "setup tns", "hold ws", "cells", "macros", "area um2",
-              "core um2", "util %", "drc", "unrouted", "min", "result")
+    header = (("block",) + tuple(f"setup {corner}" for corner in CORNERS)
+              + tuple(f"hold {corner}" for corner in CORNERS)
+              + ("cells", "macros", "area um2", "core um2", "util %", "drc", "unrouted", "min",
+                 "result"))
     rows = []
     failed = False
     for work in args.work:
@@ -109,15 +111,14 @@ def main():
             block, figures, misses = summarize(work)
         except ReportError as error:
             print(f"pnr: {error}", file=sys.stderr)
-            rows.append((work.name,) + ("-",) * 11 + ("no report",))
+            rows.append((work.name,) + ("-",) * (len(header) - 2) + ("no report",))
             failed = True
             continue
         failed = failed or bool(misses)
         rows.append((
             block,
-            f"{figures[('setup_worst_slack', SETUP_CORNER)]:.1f}",
-            f"{figures[('setup_total_negative_slack', SETUP_CORNER)]:.1f}",
-            f"{figures[('hold_worst_slack', HOLD_CORNER)]:.1f}",
+            *(f"{figures[(f'{check}_worst_slack', corner)]:.2f}"
+              for check in ("setup", "hold") for corner in CORNERS),
             f"{figures['cells']:.0f}",
             f"{figures['macros']:.0f}",
             f"{figures['cell_area']:.0f}",
@@ -132,7 +133,8 @@ def main():
     widths = [max(len(row[i]) for row in rows + [header]) for i in range(len(header))]
     for row in [header] + rows:
         print("  ".join(cell.ljust(width) for cell, width in zip(row, widths)))
-    print(f"slacks in ps, setup at {SETUP_CORNER}, hold at {HOLD_CORNER}")
+    print("worst slacks in ps at each corner; a block fails on a negative setup or hold slack at "
+          "either corner, a router violation, an unrouted net or a missing report")
     return 1 if failed else 0
 
 
