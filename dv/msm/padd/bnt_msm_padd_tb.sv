@@ -4,6 +4,8 @@ module bnt_msm_padd_tb;
   parameter int unsigned FIELD_W = MSM_MAX_W;
   parameter logic [MSM_MAX_W-1:0] MODULUS = BLS_BASE_Q;
   parameter int unsigned CURVE_B = BLS_CURVE_B;
+  // target kept apart from PADD_LATENCY so that a longer adder fails, and zero stops the bench
+  parameter int unsigned LATENCY_TARGET = 0;
 
   localparam int unsigned POINT_W = 3 * FIELD_W;
   localparam int unsigned PRODUCT_W = 2 * FIELD_W;
@@ -49,6 +51,10 @@ module bnt_msm_padd_tb;
   int unsigned                   back_to_back;
   longint unsigned               cycle;
   longint unsigned               watchdog_limit;
+  longint unsigned               latency;
+  longint unsigned               latency_min;
+  longint unsigned               latency_max;
+  int unsigned                   measured;
   bit                            issued_last;
 
   bnt_msm_padd #(
@@ -119,6 +125,17 @@ module bnt_msm_padd_tb;
   // monitor and scoreboard
   always @(posedge clk) begin
     if (!rst_n) begin
+      // a reset drops only the sums still inside the adder, so one that is late fails here
+      foreach (in_flight[i]) begin
+        latency = cycle - in_flight[i].cycle;
+        if (latency > 64'(PADD_LATENCY) || latency > 64'(LATENCY_TARGET)) begin
+          fail($sformatf(
+               "vector %0d not out %0d cycles after its issue, at a reset",
+               in_flight[i].vector,
+               latency
+               ));
+        end
+      end
       flushed += in_flight.size();
       in_flight.delete();
     end else begin
@@ -130,8 +147,20 @@ module bnt_msm_padd_tb;
           int unsigned vector;
           expected = in_flight.pop_front();
           vector   = expected.vector;
-          if (cycle - expected.cycle != 64'(PADD_LATENCY)) begin
-            fail($sformatf("vector %0d took %0d cycles", vector, cycle - expected.cycle));
+          latency  = cycle - expected.cycle;
+          if (measured == 0 || latency < latency_min) latency_min = latency;
+          if (measured == 0 || latency > latency_max) latency_max = latency;
+          measured++;
+          if (latency > 64'(LATENCY_TARGET)) begin
+            fail($sformatf(
+                 "vector %0d took %0d cycles, above the target of at most %0d",
+                 vector,
+                 latency,
+                 LATENCY_TARGET
+                 ));
+          end else if (latency != 64'(PADD_LATENCY)) begin
+            fail($sformatf(
+                 "vector %0d took %0d cycles, PADD_LATENCY is %0d", vector, latency, PADD_LATENCY));
           end else if (tag_out !== expected.tag) begin
             fail($sformatf("vector %0d: tag %0h, expected %0h", vector, tag_out, expected.tag));
           end else if ($isunknown(sum_out) || !canonical(sum_out)) begin
@@ -200,6 +229,9 @@ module bnt_msm_padd_tb;
     string dir;
 
     cycle = 0;
+    latency_min = 0;
+    latency_max = 0;
+    measured = 0;
     passed = 0;
     failed = 0;
     flushed = 0;
@@ -210,6 +242,7 @@ module bnt_msm_padd_tb;
     valid_in = 1'b0;
     rst_n = 1'b0;
 
+    if (LATENCY_TARGET == 0) $fatal(1, "msm_padd: the latency target LATENCY_TARGET is not set");
     if (!$value$plusargs("VECTORS=%s", dir)) $fatal(1, "msm_padd: +VECTORS=<folder> is missing");
     $readmemh({dir, "/count.hex"}, count_mem);
     vector_count = count_mem[0];
@@ -242,8 +275,11 @@ module bnt_msm_padd_tb;
     for (int unsigned v = 0; v < PADD_LATENCY; v++) issue(vector_count - 1 - v);
     drain();
 
-    $display("msm_padd: latency %0d cycles, %0d issued back to back, %0d flushed by reset",
-             PADD_LATENCY, back_to_back, flushed);
+    if (measured == 0) fail("no sum came out, so no latency was measured");
+
+    $display("msm_padd: latency %0d to %0d cycles over %0d sums, target at most %0d", latency_min,
+             latency_max, measured, LATENCY_TARGET);
+    $display("msm_padd: %0d issued back to back, %0d flushed by reset", back_to_back, flushed);
     $display("msm_padd: %0d against the model, %0d against py_ecc", passed_by[0], passed_by[1]);
     $display("msm_padd: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "msm_padd: %0d failures", failed);

@@ -21,6 +21,8 @@ PADD_WIDTH_61b15 := 64
 PADD_MODULUS_61b15 := 0x1fffffffffffffff
 PADD_CURVE_B_61b15 := 15
 PADD_COUNT_61b15 := 1000
+# adder latency target
+PADD_LATENCY_TARGET := 120
 PADD_PARAMS = -GFIELD_W=$(PADD_WIDTH_$(1)) "-GMODULUS=384'h$(subst 0x,,$(PADD_MODULUS_$(1)))" \
   -GCURVE_B=$(PADD_CURVE_B_$(1))
 PADD_RTL := rtl/bnt_pkg.sv -F rtl/mont_mul.f rtl/msm/bnt_msm_pkg.sv -F rtl/msm/arith.f
@@ -37,9 +39,11 @@ $(PADD_TESTS): test-msm-padd-%:
 	  --curve-b $(PADD_CURVE_B_$*) --count $(PADD_COUNT_$*) --py-ecc-share $(or $(PADD_PY_ECC_SHARE_$*),0) \
 	  --seed $(SEED) --out $(BUILD)/msm/padd/$*
 	$(call SIM_RUN,bnt_msm_padd_tb,bnt_msm_padd,$(SEED)) $(PADD_RTL) dv/msm/padd/bnt_msm_padd_tb.sv \
-	  $(call PADD_PARAMS,$*) +VECTORS=$(BUILD)/msm/padd/$* \
+	  $(call PADD_PARAMS,$*) -GLATENCY_TARGET=$(PADD_LATENCY_TARGET) +VECTORS=$(BUILD)/msm/padd/$* \
 	  > $(BUILD)/msm/padd/$*/sim.log 2>&1 || (tail -20 $(BUILD)/msm/padd/$*/sim.log; false)
-	grep -E '^msm_padd: (latency|[0-9]+ against)' $(BUILD)/msm/padd/$*/sim.log
+	grep -E '^msm_padd: latency [0-9]+ to [0-9]+ cycles over [1-9][0-9]* sums, target at most $(PADD_LATENCY_TARGET)$$' \
+	  $(BUILD)/msm/padd/$*/sim.log
+	grep -E '^msm_padd: [0-9]+ (issued back to back|against)' $(BUILD)/msm/padd/$*/sim.log
 	grep -E '^msm_padd: [1-9][0-9]* passed, 0 failed$$' $(BUILD)/msm/padd/$*/sim.log
 
 # The 64-bit bench in Verilator, from unknown initial values. It stays out of CI because the C++
@@ -51,14 +55,21 @@ test-msm-padd-verilator:
 	  --out $(BUILD)/msm/padd/verilator
 	$(VERILATOR) --binary --timing --assert -Wno-fatal -O1 --x-assign unique --x-initial unique \
 	  $(PADD_RTL) dv/msm/padd/bnt_msm_padd_tb.sv --top-module bnt_msm_padd_tb $(call PADD_PARAMS,64) \
+	  -GLATENCY_TARGET=$(PADD_LATENCY_TARGET) \
 	  -Mdir $(BUILD)/msm/padd/verilator -o Vtb -j 2 > $(BUILD)/msm/padd/verilator/build.log 2>&1 || \
 	  (tail -20 $(BUILD)/msm/padd/verilator/build.log; false)
 	$(BUILD)/msm/padd/verilator/Vtb +verilator+seed+$(SEED) +verilator+rand+reset+2 \
 	  +VECTORS=$(BUILD)/msm/padd/verilator > $(BUILD)/msm/padd/verilator/sim.log 2>&1 || \
 	  (tail -20 $(BUILD)/msm/padd/verilator/sim.log; false)
+	grep -E '^msm_padd: latency [0-9]+ to [0-9]+ cycles over [1-9][0-9]* sums, target at most $(PADD_LATENCY_TARGET)$$' \
+	  $(BUILD)/msm/padd/verilator/sim.log
 	grep -E '^msm_padd: [1-9][0-9]* passed, 0 failed$$' $(BUILD)/msm/padd/verilator/sim.log
 
 MSM_UNIT_TESTS += $(PADD_TESTS)
+
+# The coverage run of this bench (coverage-msm-unit-padd-64, dv/msm/coverage/coverage.mk, read
+# before this file) needs the target too, since the bench stops without it.
+msm_cov_padd_PARAMS += -GLATENCY_TARGET=$(PADD_LATENCY_TARGET)
 
 # Verilator takes the whole adder at 64 bits and its logic outside the multipliers at 384 bits,
 # because twelve 384-bit multipliers need more memory than the machine gives a lint run. The
