@@ -184,6 +184,9 @@ test-lane-%:
 
 # twiddle unit: width and scratchpad size
 TWIDDLE_BUILDS := 16-6 32-8 64-4 256-12
+# 2^12-point job at four lanes: 12 stages of 2,048 butterflies
+TWIDDLE_STAGE_BUDGET := $(shell echo $$((12 * 2048 / 4)))
+TWIDDLE_STAGE_LINE = ^twiddle: stage tables of 2\^12 points built in [0-9]+ to [0-9]+ cycles over [1-9][0-9]* builds, budget $(TWIDDLE_STAGE_BUDGET)$$
 test-twiddle: $(addprefix test-twiddle-,$(TWIDDLE_BUILDS))
 
 test-twiddle-%:
@@ -194,8 +197,10 @@ test-twiddle-%:
 	$(call SIM_RUN,bnt_twiddle_tb,bnt_twiddle,$(SEED)) rtl/bnt_pkg.sv -F rtl/mont_mul.f \
 	  -F rtl/datapath.f -F rtl/twiddle.f dv/twiddle/bnt_twiddle_tb.sv \
 	  -GFIELD_W=$(width) "-GMODULUS=256'h$(subst 0x,,$(MUL_MODULUS_$(width)))" \
-	  -GLOG_ONCHIP=$(word 2,$(subst -, ,$*)) +dir=$(BUILD)/twiddle/$* \
+	  -GLOG_ONCHIP=$(word 2,$(subst -, ,$*)) -GSTAGE_BUDGET=$(or $(TWIDDLE_STAGE_BUDGET),0) \
+	  +dir=$(BUILD)/twiddle/$* \
 	  > $(BUILD)/twiddle/$*/sim.log 2>&1 || (tail -20 $(BUILD)/twiddle/$*/sim.log; false)
+	$(if $(filter %-12,$*),grep -E '$(TWIDDLE_STAGE_LINE)' $(BUILD)/twiddle/$*/sim.log)
 	grep -E '^twiddle: [1-9][0-9]* passed, 0 failed$$' $(BUILD)/twiddle/$*/sim.log
 
 # address generator, scratchpad and lanes: lanes, width, scratchpad size

@@ -18,6 +18,8 @@ module bnt_twiddle_tb;
   localparam int unsigned LATE_CYCLES = 2 * ENTRIES + 300;
   // a batch table of a 2^12-entry buffer is due within this many cycles of its start
   localparam int unsigned BATCH_BUDGET = 4400;
+  // stage tables of a 2^12-point job are due within this many cycles, set by the make recipe
+  parameter int unsigned STAGE_BUDGET = 0;
 
   // when a stream is cancelled
   localparam int unsigned CANCEL_NONE = 0;
@@ -84,6 +86,9 @@ module bnt_twiddle_tb;
   int unsigned coset_batch_count;
   longint unsigned coset_cycles_min;
   longint unsigned coset_cycles_max;
+  int unsigned stage_build_count;
+  longint unsigned stage_cycles_min;
+  longint unsigned stage_cycles_max;
 
   // read checks, two cycles deep
   typedef struct {
@@ -426,6 +431,16 @@ module bnt_twiddle_tb;
       $display("cycles build log_n 12 %s: %0d",
                request.factor_en ? "stage and factor tables" : "stage tables", build_cycles);
     end
+    if (LOG_ONCHIP == 12 && log_n == 12 && !expect_bad && !request.factor_en) begin
+      stage_build_count++;
+      if (build_cycles < stage_cycles_min) stage_cycles_min = build_cycles;
+      if (build_cycles > stage_cycles_max) stage_cycles_max = build_cycles;
+      if (build_cycles > STAGE_BUDGET) begin
+        $display("twiddle: case %0d: stage tables took %0d cycles, more than %0d", index,
+                 build_cycles, STAGE_BUDGET);
+        ok = 1'b0;
+      end
+    end
     if (request.factor_en && request.factor_in_stage && !expect_bad) begin
       $display("cycles build log_n %0d with a coset table of %0d squares: %0d", log_n,
                request.factor_squares, build_cycles);
@@ -722,6 +737,9 @@ module bnt_twiddle_tb;
     coset_batch_count = 0;
     coset_cycles_min = '1;
     coset_cycles_max = 0;
+    stage_build_count = 0;
+    stage_cycles_min = '1;
+    stage_cycles_max = 0;
     compared = 0;
     compared_in = '{0, 0};
     mismatches = 0;
@@ -732,6 +750,10 @@ module bnt_twiddle_tb;
     read_stage2 = '{valid: '0, buf_sel: 1'b0, addr: '0};
     for (int buffer = 0; buffer < 2; buffer++) begin
       for (int entry = 0; entry < ENTRIES; entry++) expect_known[buffer][entry] = 1'b0;
+    end
+    if (LOG_ONCHIP == 12 && STAGE_BUDGET == 0) begin
+      $error("twiddle: no stage table budget set");
+      $finish;
     end
     if (!$value$plusargs("dir=%s", dir)) begin
       $error("twiddle: +dir= names the model's output folder");
@@ -798,6 +820,15 @@ module bnt_twiddle_tb;
     end else begin
       $display("twiddle: %0d of them in coset streams, %0d to %0d cycles from use to ready",
                coset_batch_count, coset_cycles_min, coset_cycles_max);
+    end
+    if (LOG_ONCHIP == 12) begin
+      if (stage_build_count == 0) begin
+        $display("twiddle: no stage tables of 2^12 points were measured");
+        failed++;
+      end else begin
+        $display("twiddle: stage tables of 2^12 points built in %0d to %0d cycles over %0d builds, budget %0d",
+                 stage_cycles_min, stage_cycles_max, stage_build_count, STAGE_BUDGET);
+      end
     end
     if (stray_factor_ready != 0) begin
       $display("twiddle: %0d cycles of a factor table offered outside a stream",
