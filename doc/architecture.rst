@@ -182,7 +182,8 @@ entries. From the fifth round on a round holds at least ``MUL_LATENCY``
 independent products, so the multiplier takes one product per cycle. The
 smaller tables are copies of every 2^k-th entry of the largest one,
 multiplied by the Montgomery form of 1 so that every write comes from the
-multiplier. The tables of a 2^12-point job take 4,352 cycles (measured by
+multiplier. The tables of a 2^12-point job take 4,352 to 4,390 cycles, within
+the 6,144 cycles of the butterflies of a 2^12-point job at four lanes (measured by
 ``make test-twiddle``). Entry ``e`` is placed in bank
 ``{e[2]^e[1], e[2]^e[0]}``. The lanes of an issue group then read distinct
 banks, or the same entry, which is read once and broadcast. A factor table

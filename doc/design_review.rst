@@ -69,8 +69,8 @@ First review
      - The twiddle unit builds every table with a doubling ladder whose
        rounds are independent products, one per cycle from the fifth round
        on.
-     - ``make test-twiddle`` measures 4,352 cycles for the tables of a
-       2^12-point job
+     - ``make test-twiddle`` measures 4,352 to 4,390 cycles for the tables of a
+       2^12-point job and fails a build above 6,144 cycles
    * - R5
      - A write error hit the last burst of job k after an in-place job k+1
        had written its output, and restarting k+1 read its own output.

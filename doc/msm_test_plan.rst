@@ -1793,14 +1793,11 @@ Layout results
 
 Each row is from one run of ``make pnr-BLOCK``, with ``PNR_CORES`` 2 or 3
 on a machine shared with other runs, at load averages from 6 to above 40,
-so the wall times vary by several times. Rows marked (p) were measured on the RTL before four
-changes of this revision, which touch the register block, the queue, the
-loader, the scheduler and the reducer: the reducer's sequencer split into three
-modules, the queue's descriptor address built from a 16-bit sum, the
-loader's release readiness registered a cycle ahead, and the register
-block's read data taken in the APB setup phase with the scheduler's retry
-flag registered. The rows without a mark were measured on the RTL of this
-revision. The row marked (q) was measured once more, with ``PNR_CORES``
+so the wall times vary by several times. The reduced top level's row is
+from a run with ``PNR_CORES`` 2 beside four other layouts on an otherwise
+idle 8-core machine, on the RTL of this tree. The other rows were measured
+on the RTL of this revision, and layouts of the same blocks on this tree
+gave the same slacks and cell counts. The row marked (q) was measured once more, with ``PNR_CORES``
 2, after the queue gated its descriptor fetch with the enable and kept a
 failed status word, and its proof ran on that routed netlist with
 ``EQUIV_THREADS`` 1. The queue's figures before that change were +743.1 ps,
@@ -1809,6 +1806,8 @@ The scheduler changed only in an elaboration check, and its
 layout on this revision gave the same figures as before it, so its proof,
 run before the change, stands for both. Slacks are after
 routing and extraction, setup at the WC corner and hold at the BC corner.
+The slacks of every block at both corners are given in the Bandoneon-NTT
+test plan, section Layout sign-off at both corners.
 Cells include the buffers of timing repair, the hold buffers among them.
 Each equivalence proof is one run of ``make equiv-BLOCK`` on the routed
 netlist.
@@ -1824,14 +1823,14 @@ netlist.
      - Router violations, unrouted nets
      - Layout wall time
      - Equivalence
-   * - ``bnt_msm_top``, reduced (p)
-     - +261.0
-     - +11.6
-     - 554,703 (36 macros)
-     - 252,558, 33.6%
+   * - ``bnt_msm_top``, reduced
+     - +289.0
+     - +5.8
+     - 561,306 (36 macros)
+     - 252,856, 33.8%
      - 0, 0
-     - 53.1 min
-     - proved, 437 s, unknown RTL values as don't care
+     - 11.0 min
+     - not proved, no answer within the budget (1,941 s), a failure
    * - ``bnt_msm_csr``
      - +963.5
      - +14.5
@@ -1911,7 +1910,8 @@ path from the queue's ring tail to its descriptor address register. Layout
 repaired it, and the routed block met setup with +261.0 ps. This
 revision builds that address from a 16-bit sum, and its reduced top level
 synthesizes to 450,980 cells with a worst setup slack of +34.5 ps
-(``make synth-msm-reduced``), but has not been laid out.
+(``make synth-msm-reduced``). The reduced top level of this tree, with the
+reducer's chains split as well, gave the layout row above.
 
 On the RTL before this revision the loader missed hold in both of its
 runs. Its hold repair, first by the flow alone and then to a margin of
@@ -1967,9 +1967,6 @@ every later cycle in which one of them is unknown.
        first cycles after each reset, then jobs of 40 (equal scalars) and
        17 points, at the reduced top level's build
 
-Rows marked (p) ran on the RTL before this revision, as in the layout
-results above.
-
 .. list-table::
    :header-rows: 1
 
@@ -1982,7 +1979,7 @@ results above.
        every control output known, 26 s of wall time and 50 s of CPU in
        the simulator (on the RTL before this revision, 450,372 cells,
        passed with the same 168 checks)
-   * - ``make gls-msm`` (p)
-     - routed, 554,703 cells
-     - passed, 168 checks, the three exits from reset among them, 30 s of
-       wall time and 54 s of CPU in the simulator
+   * - ``make gls-msm``
+     - routed, 561,306 cells
+     - passed, 168 checks, the three exits from reset among them, 16 s of
+       wall time and 31 s of CPU in the simulator

@@ -1846,6 +1846,165 @@ In every case the testbench checks that ``o_pready``, ``o_pslverr``,
 known at each exit from reset, and counts as an error every later cycle in
 which one of them is unknown.
 
+Layout sign-off at both corners
+-------------------------------
+
+``make pnr-BLOCK`` lays out one block and then judges its reports, and
+``make pnr`` judges every block in one table after their layouts. A block
+fails on a negative setup or hold slack at the WC or the BC corner, a
+router violation, an unrouted net, or a report or log line that the judge
+cannot read. ``make pnr-report`` and ``make pnr-report-msm`` judge the
+blocks already laid out.
+
+Every block below was laid out with ``make pnr-BLOCK`` and
+``PNR_CORES=2``, five at a time on an otherwise idle 8-core machine, and
+then judged together with ``make pnr-report``. Every block but the MSM
+reduced top level gave the setup slack at WC, the hold slack at BC and the
+cell count of its earlier layout on the same RTL and settings. The MSM reduced top level was laid out on the current RTL
+for the first time. Its routed netlist passed ``make gls-msm``, and
+``make equiv-bnt_msm_top`` gave no answer within its budget (1,941 s),
+which fails that target. Every block has
+no router violation and every net routed. Slacks are in ps and wall times
+in minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Setup WC
+     - Setup BC
+     - Hold WC
+     - Hold BC
+     - Result
+     - Wall time
+   * - ``bnt_top``
+     - +368.42
+     - +783.32
+     - +43.81
+     - +14.38
+     - met
+     - 5.5
+   * - ``bnt_mont_mul``
+     - +1,039.78
+     - +1,866.86
+     - +29.41
+     - +2.97
+     - met
+     - 5.3
+   * - ``bnt_lane``
+     - +1,010.41
+     - +1,656.47
+     - +13.22
+     - +0.18
+     - met
+     - 6.6
+   * - ``bnt_twiddle``
+     - +767.84
+     - +1,484.68
+     - +40.79
+     - +7.99
+     - met
+     - 8.5
+   * - ``bnt_dma_rd``
+     - +870.45
+     - +1,077.37
+     - +22.16
+     - +14.66
+     - met
+     - 0.9
+   * - ``bnt_dma_wr``
+     - +857.82
+     - +1,061.20
+     - +32.16
+     - +10.73
+     - met
+     - 1.0
+   * - ``bnt_msm_top``
+     - +288.97
+     - +754.15
+     - +21.71
+     - +5.79
+     - met
+     - 11.0
+   * - ``bnt_msm_csr``
+     - +963.48
+     - +1,075.76
+     - +18.26
+     - +14.49
+     - met
+     - 0.8
+   * - ``bnt_msm_queue``
+     - +772.35
+     - +1,081.95
+     - +20.22
+     - +18.82
+     - met
+     - 0.8
+   * - ``bnt_msm_ctrl``
+     - +694.48
+     - +946.71
+     - +50.26
+     - +21.59
+     - met
+     - 1.0
+   * - ``bnt_msm_dma``
+     - +210.52
+     - +808.63
+     - +59.07
+     - +17.15
+     - met
+     - 1.4
+   * - ``bnt_msm_loader``
+     - +650.11
+     - +936.95
+     - +30.50
+     - +19.07
+     - met
+     - 1.7
+   * - ``bnt_msm_sched``
+     - +609.74
+     - +983.29
+     - +65.99
+     - +17.81
+     - met
+     - 1.8
+   * - ``bnt_msm_buckets``
+     - +1,512.17
+     - +1,858.53
+     - +55.87
+     - +22.90
+     - met
+     - 1.0
+   * - ``bnt_msm_reduce``
+     - +548.53
+     - +1,077.78
+     - +14.20
+     - +20.06
+     - met
+     - 3.4
+   * - ``bnt_mont_mul_384``
+     - +1,452.72
+     - +1,735.44
+     - +23.84
+     - -0.12
+     - missed hold at BC
+     - 11.8
+
+The judge was shown to fail, outside the suite, on copies of a block's
+reports with the hold slack at WC set to -0.3 ps and with the setup slack
+at BC set to -4.0 ps (result "missed hold WC" and "missed setup BC", exit
+1).
+
+The point adder's bench judges every sum against the latency target of at
+most 120 cycles (``PADD_LATENCY_TARGET``) as well as against
+``PADD_LATENCY``, and the twiddle unit's bench judges every stage-table
+build of a 2^12-point job against 6,144 cycles (``TWIDDLE_STAGE_BUDGET``),
+the compute of a 2^12-point job at four lanes. Both were shown to fail
+outside the suite: ``make test-msm-padd-64`` with the target at 88 cycles
+and on a copy with ``PADD_LATENCY`` 125 (every sum above the target), and
+``make test-twiddle-256-12`` with the budget at 4,351 cycles (4 builds
+above it) and with the budget empty.
+
 Gaps
 ----
 

@@ -205,7 +205,7 @@ and their figures are recorded below.
 | `test-release` | the seven four-step cases of the full build listed in `RELEASE_CASES` |
 | `formal-long` | the sequencer proof in slot order (`seq.owners`) |
 | `synth`, `synth-mul`, `synth-lane`, `synth-reduced` | synthesis and timing at the ASAP7 slow corner, 320 MHz |
-| `pnr`, `pnr-BLOCK` | synthesis and layout of the blocks below at the ASAP7 WC and BC corners, with a summary of every block's reports (`pnr-report-msm` for the MSM engine's blocks) |
+| `pnr`, `pnr-BLOCK` | synthesis and layout of the blocks below at the ASAP7 WC and BC corners, each block judged on its reports (`pnr-report` and `pnr-report-msm` judge the blocks already laid out) |
 | `equiv`, `equiv-BLOCK` | proof that each routed block equals its RTL, with the RAM macros compared at their pins |
 | `gls` | the cases of `dv/tests/cases/gls` on the routed netlist of the reduced top level, from X and without delays, with the control outputs checked for X at every exit from reset |
 | `gls-synth` | the same cases on the synthesized netlist of the reduced top level |
@@ -257,8 +257,10 @@ constraints in `syn/*.sdc`.
 
 The reduced top level keeps every unit and its scratchpad banks in macros,
 with one lane and a 64-bit field so that it lays out in minutes. Setup is
-checked at the WC corner with a clock uncertainty of 60 ps and hold at the
-BC corner with 20 ps. The reset input is a false path before placement,
+checked with a clock uncertainty of 60 ps and hold with 20 ps. A block
+passes `make pnr-BLOCK`, and `make pnr`, when its setup and hold slacks are
+not negative at either corner, the router reports no violation and every
+net is routed. The reset input is a false path before placement,
 because resets are left unbuffered until clock tree synthesis.
 
 The 32 macros of the reduced top level are placed by a script in four
@@ -341,17 +343,17 @@ twiddle unit, the DMAs and the sequencer proof in slot order.
 | 2^24-point forward coset job in natural layout in place, on the independent inverse transform of the seeded source, `FIELD_W` 64 (m) | 86,371,210 cycles, DONE, the round trip returns all 2^24 elements of the seeded source | none | `make test-long-2p24-coset-l0-w64-forward` |
 | 2^24-point forward job at `FIELD_W` 256 (p) | stopped at 41 million of about 128 million cycles, after the N=2 job passed | none | `make test-long-2p24` |
 | bit-reversal pass, `LOG_ONCHIP` 12, 2^14 elements, write responses after 150 cycles | 5,032 cycles per 2^12 elements (5,517 with 20% ready stalls) | none | `make test-reversal` (`test-reversal-rate`) |
-| twiddle stage tables of a 2^12-point job | 4,352 cycles | fits under the compute of the previous job | `make test-twiddle` |
+| twiddle stage tables of a 2^12-point job | 4,352 to 4,390 cycles over 4 builds, and a build above 6,144 cycles fails the case | at most 6,144 cycles, the compute of a 2^12-point job at 4 lanes (12 stages of 2,048 butterflies) | `make test-twiddle` |
 | factor table of one column batch, `LOG_ONCHIP` 12, with or without coset | 4,269 cycles | under the 4,608 cycles of the batch's stages at 4 lanes | `make test-twiddle` |
 | multiplier latency | 34 cycles for every product at 16, 32, 64 and 256 bits, and a product above 36 fails the case | at most 36 | `make test-mul` |
 | multiplier, 256 bits, slow corner, 3,125 ps | worst setup slack +671.6 ps, 232,640 cells, 36,450.3 um^2 | no negative slack | `make synth-mul` |
 | lane, 256 bits, slow corner, 3,125 ps | worst setup slack +711.3 ps, 297,966 cells, 46,697 um^2 | no negative slack | `make synth-lane` |
 | full design, 4 lanes, 2^12 scratchpad, slow corner, 3,125 ps | worst setup slack +136.7 ps, total negative slack 0, 1,578,711 cells, 387,086 um^2 | no negative slack | `make synth` |
-| multiplier, routed | setup +1,039.8 ps, hold +3.0 ps, 258,685 cells, 72,812 um^2 core at 53.2%, no router violation, every net routed | no negative setup or hold slack, no router violation | `make pnr-bnt_mont_mul` |
-| lane, routed | setup +1,010.4 ps, hold +0.2 ps, 331,848 cells, 93,300 um^2 core at 53.4%, no router violation, every net routed | as above | `make pnr-bnt_lane` |
-| twiddle unit, routed | setup +767.8 ps, hold +8.0 ps, 318,658 cells, 135,332 um^2 core, no router violation, every net routed | as above | `make pnr-bnt_twiddle` |
-| read DMA, routed | setup +870.5 ps, hold +14.7 ps, 17,644 cells, no router violation, every net routed | as above | `make pnr` |
-| write DMA, routed | setup +857.8 ps, hold +10.7 ps, 18,751 cells, no router violation, every net routed | as above | `make pnr` |
+| multiplier, routed | setup +1,039.8 ps (WC) and +1,866.9 ps (BC), hold +3.0 ps (BC) and +29.4 ps (WC), 258,685 cells, 72,812 um^2 core at 53.2%, no router violation, every net routed | no negative setup or hold slack at WC or BC, no router violation, every net routed | `make pnr-bnt_mont_mul` |
+| lane, routed | setup +1,010.4 ps (WC) and +1,656.5 ps (BC), hold +0.18 ps (BC) and +13.2 ps (WC), 331,848 cells, 93,300 um^2 core at 53.4%, no router violation, every net routed | as above | `make pnr-bnt_lane` |
+| twiddle unit, routed | setup +767.8 ps (WC) and +1,484.7 ps (BC), hold +8.0 ps (BC) and +40.8 ps (WC), 318,658 cells, 135,332 um^2 core, no router violation, every net routed | as above | `make pnr-bnt_twiddle` |
+| read DMA, routed | setup +870.5 ps (WC) and +1,077.4 ps (BC), hold +14.7 ps (BC) and +22.2 ps (WC), 17,644 cells, no router violation, every net routed | as above | `make pnr-bnt_dma_rd` |
+| write DMA, routed | setup +857.8 ps (WC) and +1,061.2 ps (BC), hold +10.7 ps (BC) and +32.2 ps (WC), 18,751 cells, no router violation, every net routed | as above | `make pnr-bnt_dma_wr` |
 | reduced top level, routed | setup +368.4 ps (WC) and +783.3 ps (BC), hold +14.4 ps (BC) and +43.8 ps (WC), 206,559 cells, 112,525 um^2 core at 33.5%, no router violation, every net routed | as above | `make pnr-bnt_top` |
 | equivalence of routed netlists with their RTL | 6 of 6 blocks proved: multiplier (1,063 s on one thread), lane (394 s on one thread), twiddle unit (485 s), read DMA (6 s), write DMA (6 s), reduced top level (104 s, unknown RTL values as don't care) | every block proved | `make equiv`, for the multiplier, the lane, the twiddle unit and the reduced top level `make equiv-bnt_mont_mul`, `make equiv-bnt_lane`, `make equiv-bnt_twiddle` and `make equiv-bnt_top` |
 | gate-level cases, routed reduced top level, from X | 4 passed, 0 failed | all pass | `make gls` |
@@ -382,18 +384,18 @@ the 384-bit build.
 | MSM job of 2^16 random points, 150-cycle reads, 20% ready stalls | 2,014,147 cycles, adder utilization 85.9% (1,729,439 additions), accumulation issue rate 87.5% (1,701,187 accumulations in 1,944,928 cycles) | at least 85% adder utilization | `make test-msm-perf-2p16` |
 | MSM job of 4,096 random points, the same memory | 194,819 cycles, accumulation issue rate 84.7%, adder utilization 69.1% | none | `make test-msm-perf-4096` |
 | reduction of one pass of four windows, default windows | 6,309 cycles; combination of the 26 window results 25,669 cycles | none | `make test-msm-reduce-c10k4s16r` |
-| point adder | one addition a cycle, latency 89 cycles, results equal to the model (2,133 sums at 64 bits, 433 at 384 bits, 75 of them also against py_ecc) | one a cycle, at most 120 cycles | `make test-msm-padd` |
+| point adder | one addition a cycle, latency 89 cycles for every sum, results equal to the model (2,133 sums at 64 bits, 433 at 384 bits, 108 of them also against py_ecc), and a sum above 120 cycles fails the case | one a cycle, at most 120 cycles | `make test-msm-padd` |
 | point adder logic outside its multipliers, 384 bits, slow corner, 3,125 ps | worst setup slack +27.95 ps, 227,072 cells, 32,091 um^2 | no negative slack | `make synth-msm-padd` |
 | multiplier at 384 bits | latency 40 cycles (39 of logic), 3,115 products correct, and a product above 40 cycles fails the case | at most 40 cycles | `make test-mul` (`test-mul-384`) |
 | multiplier, 384 bits, slow corner, 3,125 ps | worst setup slack +794.9 ps, 497,016 cells, 77,719.7 um^2 | no negative slack | `make synth-mul-384` |
 | MSM top-level cases at `FIELD_W` 64 | 75 passed, 1 failed and listed in `dv/msm/known_failures.txt` (`read_ids_all_in_use`, see known issues) | all pass | `make test-msm-top` |
 | MSM top-level cases at 384 bits on BLS12-381 | 7 passed, 0 failed (t); `bls_ci_n2` passed | all pass | `make test-msm-top-384`, `make test-msm-top-384-ci` |
 | MSM top level, 384 bits, register-file macros, slow corner, 3,125 ps, the multipliers as a timed block | worst setup slack +20.3 ps, total negative slack 0, 192 endpoints within 100 ps, all in the reducer's first-level chain pick; 349,072 cells and 448 macros (300 of 128x64, 62 of 64x64, 86 of 32x46) outside the multipliers, 6,313,264 cells and 1,086,633 um^2 with them | no negative slack | `make synth-msm` |
-| MSM reduced top level, routed (t) | setup +261.0 ps, hold +11.6 ps, 554,703 cells, 252,558 um^2 core at 33.6%, no router violation, every net routed | no negative setup or hold slack, no router violation | `make pnr-bnt_msm_top` |
-| MSM multiplier at 384 bits, routed | setup +1,452.7 ps, hold -0.12 ps on one endpoint, 555,477 cells, 155,287 um^2 core at 53.5%, no router violation, every net routed | as above | `make pnr-bnt_mont_mul_384` |
-| MSM units, routed: register block, queue, controller, DMA, loader, scheduler, bucket RAM of 64 points, reducer | every target met: setup +210.5 to +1,512.2 ps, hold +14.5 to +22.9 ps, no router violation, every net routed (each block in the MSM test plan) | as above | `make pnr-BLOCK` |
-| equivalence of the MSM engine's routed netlists with their RTL | 10 of 10 proved: reduced top level (437 s) (t), multiplier (1,792 s), the units in 1 to 333 s; the reduced top level, controller, DMA and loader with unknown RTL values as don't care | every block proved | `make equiv-BLOCK` |
-| gate-level case of the MSM reduced top level, from X | synthesized netlist: 1 passed, 168 checks, every control output known at each of 3 exits from reset; routed netlist (t): 1 passed | all pass | `make gls-msm-synth`, `make gls-msm` |
+| MSM reduced top level, routed | setup +289.0 ps (WC) and +754.2 ps (BC), hold +5.8 ps (BC) and +21.7 ps (WC), 561,306 cells, 252,856 um^2 core at 33.8%, no router violation, every net routed | no negative setup or hold slack at WC or BC, no router violation, every net routed | `make pnr-bnt_msm_top` |
+| MSM multiplier at 384 bits, routed | setup +1,452.7 ps (WC) and +1,735.4 ps (BC), hold -0.12 ps on one endpoint (BC, missed) and +23.8 ps (WC), 555,477 cells, 155,287 um^2 core at 53.5%, no router violation, every net routed | as above | `make pnr-bnt_mont_mul_384` |
+| MSM units, routed: register block, queue, controller, DMA, loader, scheduler, bucket RAM of 64 points, reducer | every target met: setup +210.5 to +1,512.2 ps (WC) and +808.6 to +1,858.5 ps (BC), hold +14.5 to +22.9 ps (BC) and +14.2 to +66.0 ps (WC), no router violation, every net routed (each block in the MSM test plan) | as above | `make pnr-BLOCK` |
+| equivalence of the MSM engine's routed netlists with their RTL | 10 of 10 proved: reduced top level (437 s) on its earlier layout (t), while its layout on the current RTL gave no answer within 1,941 s, a failure; multiplier (1,792 s), the units in 1 to 333 s; the reduced top level, controller, DMA and loader with unknown RTL values as don't care | every block proved | `make equiv-BLOCK` |
+| gate-level case of the MSM reduced top level, from X | synthesized netlist: 1 passed, 168 checks, every control output known at each of 3 exits from reset; routed netlist: 1 passed, 168 checks | all pass | `make gls-msm-synth`, `make gls-msm` |
 | line and branch coverage of the MSM engine's RTL (`rtl/msm`) | 99.7% lines (1,190 of 1,194), 98.7% branches (521 of 528); every cover point bin hit except 5 known misses | at least 90% | `make coverage` (`coverage-msm`) |
 | deliberate test bugs of the MSM engine (50 rows of `mutants/table.csv`: 104 to 136 without 131, which does not build, and 144 to 163 without 147 and 156, whose lines are gone, and rows d4 and d5 of `mutants/directed.csv`) | 44 killed (row 104 by the scheduler's width lint alone, d4 and d5 among them), 6 proved equivalent (107, 122, 127, 130 and 149 at narrow parameters, 163 on the synthesized view), 2 survived and waived (152, 154) | every row killed or proved equivalent, at most two waived | `make mutants` |
 
@@ -439,20 +441,6 @@ long runs with their wall times in the test plan as well.
 - Status words kept after a failed status write keep `STATUS.BUSY` set, so
   the ring registers cannot be written until they have been written, and
   only a reset discards them when the ring's memory keeps failing.
-- `make test-msm-padd` checks that every sum takes exactly the adder's own
-  `PADD_LATENCY` (89 cycles) and does not compare the latency with the
-  target of at most 120 cycles, so a longer adder would still pass. A copy
-  with `PADD_LATENCY` 125 passed `make test-msm-padd-64`.
-- The build time of the twiddle unit's stage tables (4,352 cycles at 2^12
-  points) is printed by `make test-twiddle` and compared with no bound, so
-  no test fails when the tables stop fitting under the compute of the
-  previous job.
-- The layout target of one block (`make pnr-BLOCK`) fails only when the
-  flow stops. Slack and router violations are judged by `make pnr` and
-  `make pnr-report-msm`, which read the layout reports, and they judge
-  setup at the WC corner and hold at the BC corner only. The setup slack at
-  BC and the hold slack at WC given above are read from the reports, not
-  judged.
 - The time of `.ci/run` is measured outside it, and no step compares it
   with half an hour.
 - The MSM engine's adder utilization is `PERF_ADDS` over `PERF_CYCLES`,
@@ -544,12 +532,10 @@ long runs with their wall times in the test plan as well.
   the BC corner (`make pnr-bnt_mont_mul_384`). Its hold is repaired to a
   margin of zero, as for the 256-bit multiplier, and a run with a margin
   of 20 ps, which takes about an hour, was not made.
-- The MSM reduced top level was laid out, proved equal to its RTL and run
-  at gate level on the RTL before the last timing changes of the register
-  block, queue and loader and the split of the reducer's chains (rows
-  marked (t)), and before the change of the descriptor queue. On the
-  current RTL only its synthesis and the synthesized netlist's gate-level
-  case have run.
+- The MSM reduced top level's layout on the current RTL has not been
+  proved equal to its RTL: `make equiv-bnt_msm_top` gave no answer within
+  its budget (1,941 s), which fails the target. Its earlier layout, on the
+  RTL before the last timing changes (marked (t)), was proved.
 - Hold buffers make up most of the cells of the MSM units whose inputs go
   straight into registers or RAM write pins (the reducer has 20,695 cells
   in synthesis and about 102,000 after layout), because their input delays
