@@ -11,3 +11,7 @@ export VERILOG_TOP_PARAMS = FIELD_W 384 \
 
 export CORE_UTILIZATION = 50
 export PLACE_DENSITY = 0.6
+
+# Hold is repaired to 20 ps rather than to zero, because routing and extraction take a few
+# picoseconds from ends that the repair after global routing leaves just meeting hold.
+export HOLD_SLACK_MARGIN = 20
