@@ -1,9 +1,10 @@
 # layout of the blocks under syn/pnr, each from its own synthesis netlist
 
 LAYOUT_TOOL ?= laypnr
-PNR_NTT_BLOCKS ?= bnt_top bnt_mont_mul bnt_lane bnt_twiddle bnt_dma_rd bnt_dma_wr
+PNR_NTT_BLOCKS ?= bnt_top bnt_mont_mul bnt_lane bnt_twiddle bnt_dma_rd bnt_dma_wr bnt_csr bnt_cmd_queue \
+  bnt_seq bnt_agen
 PNR_MSM_BLOCKS ?= bnt_msm_top bnt_msm_csr bnt_msm_queue bnt_msm_ctrl bnt_msm_dma bnt_msm_loader \
-  bnt_msm_sched bnt_msm_buckets bnt_msm_reduce bnt_mont_mul_384
+  bnt_msm_recoder bnt_msm_sched bnt_msm_buckets bnt_msm_reduce bnt_msm_padd_steps bnt_mont_mul_384
 PNR_BLOCKS ?= $(PNR_NTT_BLOCKS) $(PNR_MSM_BLOCKS)
 PNR_CORES ?= 4
 
@@ -27,15 +28,12 @@ PNR_SDC = $(call PNR_SETTING,$(1),SDC_FILE)
 PNR_PARAMS = $(call PNR_PAIRS,$(call PNR_SETTING,$(1),VERILOG_TOP_PARAMS))
 PNR_FLOW = $(call PNR_FLOW_MAKE,$(1)) SYNTH_NETLIST_FILES=$(call PNR_WORK,$(1))/synth/$(2).v
 
-.PHONY: pnr pnr-report pnr-report-msm $(addprefix pnr-,$(PNR_BLOCKS)) \
+.PHONY: pnr-report pnr-report-msm $(addprefix pnr-,$(PNR_BLOCKS)) \
   $(addprefix pnr-layout-,$(PNR_BLOCKS))
 
 # The judge fails a block on a negative setup or hold slack at either corner, a router
-# violation, an unrouted net or a report it cannot read. make pnr lays out every block and
-# then judges them all in one table; make pnr-BLOCK lays out one block and judges it.
-pnr: $(addprefix pnr-layout-,$(PNR_BLOCKS))
-	$(PYTHON) tools/pnr_report.py $(foreach block,$(PNR_BLOCKS),$(call PNR_WORK,$(block)))
-
+# violation, an unrouted net or a report it cannot read. make pnr-BLOCK lays out one block and
+# judges it, and make pnr lays out every block and judges them all in one table.
 $(addprefix pnr-,$(PNR_BLOCKS)): pnr-%: pnr-layout-%
 	$(PYTHON) tools/pnr_report.py $(call PNR_WORK,$*)
 
