@@ -84,8 +84,8 @@ include $(sort $(wildcard dv/msm/*/*.mk))
 REQUIRED_TOOLS := $(SIM_TOOL) $(SYNTH_TOOL) $(VERILATOR) $(SLANG) $(VERIBLE_FORMAT) $(PYTHON) $(CC)
 
 .PHONY: all check check-tools lint lint-format format elab test test-model test-units test-mul test-top test-verilator \
-  test-macros test-agen-macros test-release synth synth-mul synth-mul-384 synth-lane synth-msm synth-reduced equiv gls \
-  gls-synth synth-msm-reduced gls-msm gls-msm-synth mutants mutants-seek clean
+  test-macros test-agen-macros test-release synth synth-ntt synth-mul synth-mul-384 synth-lane synth-msm synth-reduced equiv gls \
+  gls-synth synth-msm-reduced gls-msm gls-msm-synth pnr mutants mutants-seek clean
 
 all: lint elab test
 
@@ -313,11 +313,13 @@ test-verilator:
 	  --jobs $(JOBS) --seed $(SEED) --timeout $(CASE_TIMEOUT) --build "$(COVERAGE_VLT_BUILD)" \
 	  --run "$(COVERAGE_VLT_RUN)" --macro-options "$(RAM_MACRO_OPTIONS)" --only $(VERILATOR_CASES)
 
-# synthesis, full size, slow corner
-synth: export SYNTH_TOP := bnt_top
-synth: export SYNTH_FILES := rtl/bnt.f
-synth: export SYNTH_SDC := syn/bnt_top.sdc
-synth: export SYNTH_OUT := $(BUILD)/synth/bnt_top
+# synthesis of both engines at full size, slow corner
+synth: synth-ntt synth-msm
+
+synth-ntt: export SYNTH_TOP := bnt_top
+synth-ntt: export SYNTH_FILES := rtl/bnt.f
+synth-ntt: export SYNTH_SDC := syn/bnt_top.sdc
+synth-ntt: export SYNTH_OUT := $(BUILD)/synth/bnt_top
 synth-mul: export SYNTH_TOP := bnt_mont_mul
 synth-mul: export SYNTH_FILES := $(BUILD)/synth/mont_mul.f
 synth-mul: export SYNTH_SDC := syn/bnt_mont_mul.sdc
@@ -335,12 +337,12 @@ synth-lane: export SYNTH_TOP := bnt_lane
 synth-lane: export SYNTH_FILES := $(BUILD)/synth/lane.f
 synth-lane: export SYNTH_SDC := syn/bnt_lane.sdc
 synth-lane: export SYNTH_OUT := $(BUILD)/synth/bnt_lane
-synth synth-mul synth-mul-384 synth-lane: export SYNTH_LIBS := $(ASAP7_SLOW_LIBS)
-synth synth-mul synth-mul-384 synth-lane: export SYNTH_MACRO_LIBS := $(ASAP7_MACRO_LIBS)
-synth synth-mul synth-mul-384 synth-lane: export SYNTH_DONT_USE := $(ASAP7_DONT_USE)
-synth synth-mul synth-mul-384 synth-lane: export SYNTH_THREADS := $(JOBS)
+synth-ntt synth-mul synth-mul-384 synth-lane: export SYNTH_LIBS := $(ASAP7_SLOW_LIBS)
+synth-ntt synth-mul synth-mul-384 synth-lane: export SYNTH_MACRO_LIBS := $(ASAP7_MACRO_LIBS)
+synth-ntt synth-mul synth-mul-384 synth-lane: export SYNTH_DONT_USE := $(ASAP7_DONT_USE)
+synth-ntt synth-mul synth-mul-384 synth-lane: export SYNTH_THREADS := $(JOBS)
 
-synth:
+synth-ntt:
 	mkdir -p $(SYNTH_OUT)
 	$(SYNTH) 2>&1 | tee $(SYNTH_OUT)/synth.log; exit $${PIPESTATUS[0]}
 
@@ -505,6 +507,19 @@ gls-msm-synth: $(MSM_REDUCED_NETLIST)
 $(MSM_REDUCED_NETLIST): $(shell find rtl -name '*.sv' -o -name '*.f') syn/bnt_msm_top.sdc \
   syn/pnr/bnt_msm_top/config.mk tools/synth.tcl
 	$(MAKE) synth-msm-reduced
+
+# The release check of the layouts: every block laid out and judged at both corners, each
+# routed netlist proved equal to its RTL, and the gate-level cases of both reduced top levels on
+# their synthesized and routed netlists. Every step runs, and the target fails if any failed.
+PNR_CHECKS := pnr-report equiv gls-synth gls-msm-synth gls gls-msm
+
+pnr: $(addprefix pnr-layout-,$(PNR_BLOCKS))
+	@failed=""; \
+	for check in $(PNR_CHECKS); do \
+	  $(MAKE) --no-print-directory $$check || failed="$$failed $$check"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "pnr: failed:$$failed"; exit 1; fi; \
+	echo "pnr: $(words $(PNR_BLOCKS)) blocks met timing and routed clean, proved equal to their RTL, and passed the gate-level cases"
 
 mutants:
 	$(PYTHON) mutants/mutants.py run $(MUTANT_ARGS)
