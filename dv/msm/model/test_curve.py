@@ -25,7 +25,7 @@ def derive_curve(bits):
 
 
 def galois_has_root(field, b):
-    x = galois.Poly.Identity(field)
+    x = galois.Poly([1, 0], field=field)
     cubic = galois.Poly([1, 0, 0, b], field=field)
     return galois.gcd(cubic, pow(x, field.order, cubic) - x).degree > 0
 
