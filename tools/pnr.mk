@@ -45,6 +45,8 @@ pnr-report-msm:
 	$(PYTHON) tools/pnr_report.py $(foreach block,$(PNR_MSM_BLOCKS),$(call PNR_WORK,$(block)))
 
 # A netlist that misses the clock in synthesis still goes on to layout, which times it again.
+# Each stage's database is removed once the block is finished, because the stages of all blocks
+# together take some 70 GB, and the final database, netlist and reports are kept.
 $(addprefix pnr-layout-,$(PNR_BLOCKS)): pnr-layout-%:
 	rm -rf $(addprefix $(call PNR_WORK,$*)/,synth results logs reports objects end_time)
 	mkdir -p $(call PNR_WORK,$*)/synth
@@ -57,4 +59,5 @@ $(addprefix pnr-layout-,$(PNR_BLOCKS)): pnr-layout-%:
 	$(call PNR_FLOW,$*,$(call PNR_TOP,$*)) synth
 	$(call PNR_FLOW,$*,$(call PNR_TOP,$*)) -o $(call PNR_RESULTS,$*)/1_2_yosys.v \
 	  -o $(call PNR_RESULTS,$*)/1_2_yosys.sdc finish
+	find $(call PNR_RESULTS,$*) -maxdepth 1 -name '*.odb' ! -name '6_final.odb' -delete
 	date +%s > $(call PNR_WORK,$*)/end_time
