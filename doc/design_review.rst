@@ -124,12 +124,13 @@ First review
      - The full-width multiplier is far above the 40,000 cells that one
        layout run takes.
      - release gate
-     - Layout takes the multiplier, the lane, the twiddle unit and the DMA
-       units as blocks of their own, and the top level at one lane,
-       2^10-entry buffers and a 64-bit field. The full design goes through
-       synthesis and timing.
+     - Layout takes every unit but the scratchpad as a block of its own,
+       the twiddle unit at one lane and 2^8-entry buffers, and the top
+       level at one lane, 2^10-entry buffers and a 64-bit field. The full
+       design goes through synthesis and timing.
      - ``make synth`` and ``make pnr`` (every block routes with no router
-       violation and no negative setup or hold slack)
+       violation and no negative setup or hold slack at either corner, and
+       every routed netlist is proved equal to its RTL)
    * - R12
      - A four-step tile with 64-byte aligned addresses could cross a 4 KiB
        boundary.

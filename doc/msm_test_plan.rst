@@ -1732,8 +1732,9 @@ Layout and netlists
 from its own ``syn/pnr/BLOCK/config.mk`` and its constraints in
 ``syn/BLOCK.sdc``. The full engine holds twelve 384-bit multipliers in its
 point adder, some six million cells, so the top level is laid out at a
-reduced size and the wide units one by one at the full build's
-parameters. ``make pnr-BLOCK`` runs one block, and
+reduced size and every unit on its own at the full build's parameters,
+the point adder as its multiplier and as its logic outside the
+multipliers, and the bucket RAM at 64 points. ``make pnr-BLOCK`` runs one block, and
 ``make pnr-report-msm`` prints the figures of the blocks already laid out.
 
 .. list-table::
@@ -1752,8 +1753,11 @@ parameters. ``make pnr-BLOCK`` runs one block, and
      - ``bnt_mont_mul`` at ``FIELD_W`` 384, ``MODULUS`` the BLS12-381 base
        field, ``LATENCY`` 40
      - none
+   * - ``bnt_msm_padd_steps``
+     - the point adder without its multipliers, ``FIELD_W`` 384, BLS12-381
+     - none
    * - ``bnt_msm_csr``, ``bnt_msm_queue``, ``bnt_msm_ctrl``,
-       ``bnt_msm_dma``
+       ``bnt_msm_dma``, ``bnt_msm_recoder``
      - the full build (``FIELD_W`` 384, 26 windows, 7 passes)
      - none
    * - ``bnt_msm_loader``
@@ -1791,26 +1795,15 @@ repairs hold once more after clock tree synthesis with a larger budget.
 Layout results
 ~~~~~~~~~~~~~~
 
-Each row is from one run of ``make pnr-BLOCK``, with ``PNR_CORES`` 2 or 3
-on a machine shared with other runs, at load averages from 6 to above 40,
-so the wall times vary by several times. The reduced top level's row is
-from a run with ``PNR_CORES`` 2 beside four other layouts on an otherwise
-idle 8-core machine, on the RTL of this tree. The other rows were measured
-on the RTL of this revision, and layouts of the same blocks on this tree
-gave the same slacks and cell counts. The row marked (q) was measured once more, with ``PNR_CORES``
-2, after the queue gated its descriptor fetch with the enable and kept a
-failed status word, and its proof ran on that routed netlist with
-``EQUIV_THREADS`` 1. The queue's figures before that change were +743.1 ps,
-+19.4 ps, 4,146 cells, 2,344 um^2 at 17.6%, 1.3 min and proved in 2 s.
-The scheduler changed only in an elaboration check, and its
-layout on this revision gave the same figures as before it, so its proof,
-run before the change, stands for both. Slacks are after
-routing and extraction, setup at the WC corner and hold at the BC corner.
-The slacks of every block at both corners are given in the Bandoneon-NTT
-test plan, section Layout sign-off at both corners.
+Each row is from the one run of ``make pnr`` in a clean clone of this
+tree that the Bandoneon-NTT test plan gives in its section Layout sign-off
+at both corners, where the slacks of every block at both corners are
+listed, and each equivalence proof is from the same run. Every block that
+had been laid out before gave the slacks and cell count of its earlier
+layout on the same RTL and settings, except the 384-bit multiplier, whose
+hold is now repaired to a margin of 20 ps. Slacks are after routing and
+extraction, setup at the WC corner and hold at the BC corner.
 Cells include the buffers of timing repair, the hold buffers among them.
-Each equivalence proof is one run of ``make equiv-BLOCK`` on the routed
-netlist.
 
 .. list-table::
    :header-rows: 1
@@ -1829,17 +1822,17 @@ netlist.
      - 561,306 (36 macros)
      - 252,856, 33.8%
      - 0, 0
-     - 11.0 min
-     - not proved, no answer within the budget (1,941 s), a failure
+     - 10.1 min
+     - not proved: no answer (the checker found no relation between the registers) after 2,643 s, a failure
    * - ``bnt_msm_csr``
      - +963.5
      - +14.5
      - 5,698
      - 1,255, 56.3%
      - 0, 0
-     - 1.3 min
-     - proved, 6 s
-   * - ``bnt_msm_queue`` (q)
+     - 0.8 min
+     - proved, 4 s
+   * - ``bnt_msm_queue``
      - +772.4
      - +18.8
      - 4,142
@@ -1853,56 +1846,72 @@ netlist.
      - 13,807
      - 6,804, 21.9%
      - 0, 0
-     - 4.7 min
-     - proved, 17 s, unknown RTL values as don't care
+     - 1.2 min
+     - proved, 2 s, unknown RTL values as don't care
    * - ``bnt_msm_dma``
      - +210.5
-     - +17.2
+     - +17.1
      - 37,395
      - 15,790, 26.5%
      - 0, 0
-     - 9.2 min
-     - proved, 58 s, unknown RTL values as don't care
+     - 1.8 min
+     - proved, 6 s, unknown RTL values as don't care
    * - ``bnt_msm_loader``
      - +650.1
      - +19.1
-     - 41,570
+     - 41,570 (20 macros)
      - 53,229, 18.6%
      - 0, 0
-     - 3.2 min
-     - proved, 33 s, unknown RTL values as don't care
+     - 1.8 min
+     - proved, 15 s, unknown RTL values as don't care
+   * - ``bnt_msm_recoder``
+     - +884.5
+     - +14.5
+     - 10,165
+     - 2,786, 43.0%
+     - 0, 0
+     - 1.1 min
+     - proved, 3 s
    * - ``bnt_msm_sched``
      - +609.7
      - +17.8
-     - 46,195
+     - 46,195 (34 macros)
      - 43,492, 21.1%
      - 0, 0
-     - 4.0 min
-     - proved, 333 s
+     - 2.0 min
+     - proved, 24 s
    * - ``bnt_msm_buckets``
      - +1,512.2
      - +22.9
-     - 19,006
+     - 19,006 (18 macros)
      - 23,818, 25.5%
      - 0, 0
-     - 6.2 min
-     - proved, 11 s
-   * - ``bnt_mont_mul_384``
-     - +1,452.7
-     - -0.1 (missed)
-     - 555,477
-     - 155,287, 53.5%
-     - 0, 0
-     - 64.1 min
-     - proved, 1,792 s
+     - 1.1 min
+     - proved, 2 s
    * - ``bnt_msm_reduce``
      - +548.5
      - +20.1
-     - 103,595
+     - 103,595 (106 macros)
      - 104,155, 27.1%
      - 0, 0
-     - 6.7 min
-     - proved, 15 s
+     - 3.4 min
+     - proved, 10 s
+   * - ``bnt_msm_padd_steps``
+     - +2.2
+     - +11.7
+     - 476,786
+     - 246,649, 22.3%
+     - 0, 0
+     - 16.3 min
+     - proved, 142 s
+   * - ``bnt_mont_mul_384``
+     - +1,461.6
+     - +13.4
+     - 588,964
+     - 155,287, 55.3%
+     - 0, 0
+     - 10.1 min
+     - proved, 955 s, beside other runs
 
 On the RTL before this revision, the reduced top level's synthesis gave
 450,372 cells and a worst setup slack of -59.9 ps by ideal clocks, on one
@@ -1921,11 +1930,13 @@ to the write pins of the register files, which hold for 50 ps. The
 settings of the second run meet hold on the loader of this revision
 (+19.1 ps), whose netlist differs by the registered release readiness.
 
-The 384-bit multiplier misses hold by 0.12 ps on one endpoint at the BC
-corner. Its
-hold was repaired to a margin of zero, like the 256-bit multiplier's, and
-a second run with a margin was not made, because a run takes an hour and
-the reduced top level needed the machine. The controller (-37.9 ps) and
+The 384-bit multiplier missed hold by 0.12 ps on one endpoint at the BC
+corner while its hold was repaired to a margin of zero, like the 256-bit
+multiplier's, and meets it with a margin of 20 ps. The point adder's
+steps, the adder without its twelve multipliers, missed setup at WC by
+121 ps after routing with setup repaired to zero, on input paths that
+hold repair had filled with buffers, and meet it by 2.25 ps with a setup
+margin of 150 ps. The controller (-37.9 ps) and
 the bucket RAM (-76.8 ps) missed hold in their first runs, with the flow's
 hold repair alone, and met it with the second repair.
 

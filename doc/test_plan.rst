@@ -1339,6 +1339,14 @@ seconds of simulation, and the top-level cases took nearly twice the
 processor time of the run before on the same RTL. The cause was not
 established.
 
+On the tree with every unit laid out and ``make pnr`` extended,
+``.ci/run`` passed in 30 min 7 s, with the same results, beside the
+last equivalence proofs and gate-level runs of a ``make pnr``. Its runs
+took 2,076 s of processor time for the NTT top-level cases, 1,077 s for
+the MSM top-level cases, 107 s for the full-width MSM case and 2,519 s
+(1,515 s of wall-clock time) for the deliberate test bugs. The tree
+before it passed in 16 min 28 s beside one equivalence proof.
+
 Long runs
 ---------
 
@@ -1849,23 +1857,21 @@ which one of them is unknown.
 Layout sign-off at both corners
 -------------------------------
 
-``make pnr-BLOCK`` lays out one block and then judges its reports, and
-``make pnr`` judges every block in one table after their layouts. A block
+``make pnr-BLOCK`` lays out one block and then judges its reports. A block
 fails on a negative setup or hold slack at the WC or the BC corner, a
 router violation, an unrouted net, or a report or log line that the judge
-cannot read. ``make pnr-report`` and ``make pnr-report-msm`` judge the
-blocks already laid out.
+cannot read. ``make pnr`` lays out every block, judges them all in one
+table (``make pnr-report``), proves each routed netlist equal to its RTL
+(``make equiv``) and runs the gate-level cases of both reduced top levels
+on their synthesized and routed netlists, and fails if any of these
+failed. ``make pnr-report`` and ``make pnr-report-msm`` judge the blocks
+already laid out.
 
-Every block below was laid out with ``make pnr-BLOCK`` and
-``PNR_CORES=2``, five at a time on an otherwise idle 8-core machine, and
-then judged together with ``make pnr-report``. Every block but the MSM
-reduced top level gave the setup slack at WC, the hold slack at BC and the
-cell count of its earlier layout on the same RTL and settings. The MSM reduced top level was laid out on the current RTL
-for the first time. Its routed netlist passed ``make gls-msm``, and
-``make equiv-bnt_msm_top`` gave no answer within its budget (1,941 s),
-which fails that target. Every block has
-no router violation and every net routed. Slacks are in ps and wall times
-in minutes.
+Every block below was laid out by one run of ``make pnr``, with its
+default of four cores a block and one block at a time, in a clean clone of
+this tree on an 8-core machine. ``make synth`` passed in a clean clone of
+the same RTL and settings (1,304 s, beside other runs). Every block has no router violation and
+every net routed. Slacks are in ps and wall times in minutes.
 
 .. list-table::
    :header-rows: 1
@@ -1883,28 +1889,28 @@ in minutes.
      - +43.81
      - +14.38
      - met
-     - 5.5
+     - 7.2
    * - ``bnt_mont_mul``
      - +1,039.78
      - +1,866.86
      - +29.41
      - +2.97
      - met
-     - 5.3
+     - 5.9
    * - ``bnt_lane``
      - +1,010.41
      - +1,656.47
      - +13.22
      - +0.18
      - met
-     - 6.6
+     - 6.8
    * - ``bnt_twiddle``
      - +767.84
      - +1,484.68
      - +40.79
      - +7.99
      - met
-     - 8.5
+     - 7.8
    * - ``bnt_dma_rd``
      - +870.45
      - +1,077.37
@@ -1918,14 +1924,42 @@ in minutes.
      - +32.16
      - +10.73
      - met
-     - 1.0
+     - 0.9
+   * - ``bnt_csr``
+     - +569.01
+     - +886.99
+     - +21.12
+     - +18.59
+     - met
+     - 0.7
+   * - ``bnt_cmd_queue``
+     - +837.95
+     - +1,101.28
+     - +27.52
+     - +14.99
+     - met
+     - 1.1
+   * - ``bnt_seq``
+     - +525.49
+     - +972.16
+     - +50.48
+     - +12.02
+     - met
+     - 1.5
+   * - ``bnt_agen``
+     - +96.08
+     - +991.92
+     - +42.67
+     - +7.77
+     - met
+     - 1.8
    * - ``bnt_msm_top``
      - +288.97
      - +754.15
      - +21.71
      - +5.79
      - met
-     - 11.0
+     - 10.1
    * - ``bnt_msm_csr``
      - +963.48
      - +1,075.76
@@ -1939,42 +1973,49 @@ in minutes.
      - +20.22
      - +18.82
      - met
-     - 0.8
+     - 0.7
    * - ``bnt_msm_ctrl``
      - +694.48
      - +946.71
      - +50.26
      - +21.59
      - met
-     - 1.0
+     - 1.2
    * - ``bnt_msm_dma``
      - +210.52
      - +808.63
      - +59.07
      - +17.15
      - met
-     - 1.4
+     - 1.8
    * - ``bnt_msm_loader``
      - +650.11
      - +936.95
      - +30.50
      - +19.07
      - met
-     - 1.7
+     - 1.8
+   * - ``bnt_msm_recoder``
+     - +884.48
+     - +1,044.02
+     - +36.20
+     - +14.54
+     - met
+     - 1.1
    * - ``bnt_msm_sched``
      - +609.74
      - +983.29
      - +65.99
      - +17.81
      - met
-     - 1.8
+     - 2.0
    * - ``bnt_msm_buckets``
      - +1,512.17
      - +1,858.53
      - +55.87
      - +22.90
      - met
-     - 1.0
+     - 1.1
    * - ``bnt_msm_reduce``
      - +548.53
      - +1,077.78
@@ -1982,13 +2023,38 @@ in minutes.
      - +20.06
      - met
      - 3.4
+   * - ``bnt_msm_padd_steps``
+     - +2.25
+     - +1,195.41
+     - +38.89
+     - +11.66
+     - met
+     - 16.3
    * - ``bnt_mont_mul_384``
-     - +1,452.72
-     - +1,735.44
-     - +23.84
-     - -0.12
-     - missed hold at BC
-     - 11.8
+     - +1,461.64
+     - +1,742.68
+     - +32.89
+     - +13.37
+     - met
+     - 10.1
+
+Every block met its layout targets. ``make pnr`` itself failed, because
+the routed netlist of the MSM reduced top level was not proved equal to
+its RTL: the checker stopped without an answer after 2,643 s, having found
+no relation between its registers. The other 21 routed netlists
+were proved, the NTT engine's in 2 to 176 s and the MSM engine's as the
+MSM test plan gives, and every gate-level case passed: the four NTT
+cases on the synthesized and on the routed reduced top level, and the MSM
+case (168 checks) on both of its netlists. The run took 10,630 s, its last
+proofs and gate-level runs beside ``.ci/run``.
+
+The 384-bit multiplier missed hold at BC by 0.12 ps on one endpoint while
+its hold was repaired to a margin of zero, and meets it with a margin of
+20 ps (+13.37 ps). The point adder's steps missed setup at WC by 121 ps
+with setup repaired to zero, and meet it with a setup margin of 150 ps
+(+2.25 ps). The address generator missed hold by 272.9 ps at WC and
+149.5 ps at BC with the flow's hold repair alone, and meets it with the
+second repair.
 
 The judge was shown to fail, outside the suite, on copies of a block's
 reports with the hold slack at WC set to -0.3 ps and with the setup slack

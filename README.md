@@ -107,8 +107,8 @@ doubling. The result and then the status word are written to memory.
 The MSM engine is at release 1.0. Every feature below is in the RTL and
 tested at the top level, and its figures were taken on the RTL of this
 tree unless a row says otherwise. One sign-off target is missed and
-listed under known issues with its figure: the routed 384-bit multiplier
-misses hold by 0.12 ps on one endpoint. The full-width top level meets
+listed under known issues: the routed netlist of the reduced top level is
+not proved equal to its RTL, so `make pnr` fails. The full-width top level meets
 320 MHz in synthesis by 20.3 ps, a margin that has moved by about 200 ps
 with changes elsewhere in the block (see known issues).
 
@@ -204,8 +204,10 @@ and their figures are recorded below.
 |---|---|
 | `test-release` | the seven four-step cases of the full build listed in `RELEASE_CASES` |
 | `formal-long` | the sequencer proof in slot order (`seq.owners`) |
-| `synth`, `synth-mul`, `synth-lane`, `synth-reduced` | synthesis and timing at the ASAP7 slow corner, 320 MHz |
-| `pnr`, `pnr-BLOCK` | synthesis and layout of the blocks below at the ASAP7 WC and BC corners, each block judged on its reports (`pnr-report` and `pnr-report-msm` judge the blocks already laid out) |
+| `synth` | synthesis and timing of both engines at full size, `synth-ntt` and `synth-msm` |
+| `synth-ntt`, `synth-mul`, `synth-lane`, `synth-reduced` | synthesis and timing of the NTT engine, its multiplier, its lane and its reduced top level at the ASAP7 slow corner, 320 MHz |
+| `pnr` | the release check of the layouts: every block of the tables under [Layout](#layout) synthesized, laid out and judged at the ASAP7 WC and BC corners (`pnr-report`), each routed netlist proved equal to its RTL (`equiv`), and the gate-level cases of both reduced top levels on their synthesized and routed netlists (`gls-synth`, `gls-msm-synth`, `gls`, `gls-msm`); every step runs, and the target fails if any of them failed |
+| `pnr-BLOCK` | synthesis and layout of one block, judged on its reports (`pnr-report` and `pnr-report-msm` judge the blocks already laid out) |
 | `equiv`, `equiv-BLOCK` | proof that each routed block equals its RTL, with the RAM macros compared at their pins |
 | `gls` | the cases of `dv/tests/cases/gls` on the routed netlist of the reduced top level, from X and without delays, with the control outputs checked for X at every exit from reset |
 | `gls-synth` | the same cases on the synthesized netlist of the reduced top level |
@@ -243,7 +245,7 @@ threads each (2 unless given).
 
 The full design with four lanes and a 2^12-element scratchpad holds about
 1.5 million cells, far more than one layout run takes, so `make pnr` lays
-out the wide units on their own and the top level at a reduced size. The
+out the top level at a reduced size and the units one by one. The
 settings of each block are in `syn/pnr/BLOCK/config.mk`, and its
 constraints in `syn/*.sdc`.
 
@@ -253,14 +255,21 @@ constraints in `syn/*.sdc`.
 | `bnt_lane` | `FIELD_W` 256 |
 | `bnt_twiddle` | `LANES` 1, `LOG_ONCHIP` 8, `FIELD_W` 256, 36 register-file macros, hold repaired to a margin of 20 ps |
 | `bnt_dma_rd`, `bnt_dma_wr` | `LOG_ONCHIP` 12, `FIELD_W` 256 |
+| `bnt_csr`, `bnt_cmd_queue`, `bnt_seq` | the full build, `LANES` 4, `LOG_ONCHIP` 12, `FIELD_W` 256 |
+| `bnt_agen` | the full build, core sized by its 11,004 ports, second hold repair |
 | `bnt_top`, reduced | `LANES` 1, `LOG_ONCHIP` 10, `FIELD_W` 64, modulus 0x7ffffff900000001, scratchpad and twiddle RAMs in 32 register-file macros placed by `syn/pnr/bnt_top/macro_place.tcl`, hold repaired to a margin of 20 ps |
 
 The reduced top level keeps every unit and its scratchpad banks in macros,
-with one lane and a 64-bit field so that it lays out in minutes. Setup is
+with one lane and a 64-bit field so that it lays out in minutes. Every
+unit is also laid out on its own at the full build, except the
+scratchpad, whose 2^12-element buffers would take 256 register-file
+macros and which is laid out in the reduced top level alone, and the
+twiddle unit, which is laid out at one lane and `LOG_ONCHIP` 8. Setup is
 checked with a clock uncertainty of 60 ps and hold with 20 ps. A block
-passes `make pnr-BLOCK`, and `make pnr`, when its setup and hold slacks are
-not negative at either corner, the router reports no violation and every
-net is routed. The reset input is a false path before placement,
+passes `make pnr-BLOCK` when its setup and hold slacks are not negative
+at either corner, the router reports no violation and every net is
+routed. `make pnr` also requires each routed netlist to be proved equal to
+its RTL and the gate-level cases of both reduced top levels to pass. The reset input is a false path before placement,
 because resets are left unbuffered until clock tree synthesis.
 
 The 32 macros of the reduced top level are placed by a script in four
@@ -277,8 +286,10 @@ an M5 track. The 64x64 register file of the twiddle unit has its rails
 
 The MSM engine's point adder holds twelve 384-bit multipliers, several
 million cells, so its top level is laid out at a reduced size and its
-units one by one, from the same kind of config and SDC. The reduced top
-level keeps every unit, with windows chosen so that the bucket RAM and the
+units one by one, from the same kind of config and SDC. Every unit is
+laid out on its own, the point adder as its 384-bit multiplier
+(`bnt_mont_mul_384`) and its logic outside the multipliers
+(`bnt_msm_padd_steps`). The reduced top level keeps every unit, with windows chosen so that the bucket RAM and the
 reducer's chain RAMs A and B still exceed 4,096 bits and map to macros,
 while chain RAM C and the window RAM stay in flip-flops at that size. Its
 macros are placed in columns by the rule of the NTT engine's reduced top
@@ -291,8 +302,9 @@ synthesis.
 | Block | Parameters |
 |---|---|
 | `bnt_msm_top`, reduced | `FIELD_W` 64 on the test curve (q 0x3fffffffffffffc7, `CURVE_B` 2), `SCALAR_MODULUS` 0xfff1, `WINDOW_BITS` 5, `WINDOWS_PER_PASS` 2, `REDUCE_SEGMENTS` 16, 36 register-file macros placed by `syn/pnr/bnt_msm_top/macro_place.tcl`, hold repaired to a margin of 20 ps |
-| `bnt_mont_mul_384` | `bnt_mont_mul` at `FIELD_W` 384, `MODULUS` the BLS12-381 base field, `LATENCY` 40 |
-| `bnt_msm_csr`, `bnt_msm_queue` | the full build |
+| `bnt_mont_mul_384` | `bnt_mont_mul` at `FIELD_W` 384, `MODULUS` the BLS12-381 base field, `LATENCY` 40, hold repaired to a margin of 20 ps |
+| `bnt_msm_padd_steps` | the point adder without its twelve multipliers, `FIELD_W` 384, core sized by its 17,318 ports, hold repaired to 20 ps and a second time, setup repaired to a margin of 150 ps |
+| `bnt_msm_csr`, `bnt_msm_queue`, `bnt_msm_recoder` | the full build |
 | `bnt_msm_ctrl`, `bnt_msm_dma` | `FIELD_W` 384, cores sized by their ports, second hold repair |
 | `bnt_msm_loader` | `FIELD_W` 384, 20 macros placed by its `macro_place.tcl`, hold repaired to 20 ps and a second time |
 | `bnt_msm_sched` | `FIELD_W` 384, `WINDOW_BITS` 10, `WINDOWS_PER_PASS` 4, 34 macros, hold repaired to 20 ps and a second time |
@@ -348,22 +360,23 @@ twiddle unit, the DMAs and the sequencer proof in slot order.
 | multiplier latency | 34 cycles for every product at 16, 32, 64 and 256 bits, and a product above 36 fails the case | at most 36 | `make test-mul` |
 | multiplier, 256 bits, slow corner, 3,125 ps | worst setup slack +671.6 ps, 232,640 cells, 36,450.3 um^2 | no negative slack | `make synth-mul` |
 | lane, 256 bits, slow corner, 3,125 ps | worst setup slack +711.3 ps, 297,966 cells, 46,697 um^2 | no negative slack | `make synth-lane` |
-| full design, 4 lanes, 2^12 scratchpad, slow corner, 3,125 ps | worst setup slack +136.7 ps, total negative slack 0, 1,578,711 cells, 387,086 um^2 | no negative slack | `make synth` |
+| full design, 4 lanes, 2^12 scratchpad, slow corner, 3,125 ps | worst setup slack +136.7 ps, total negative slack 0, 1,578,711 cells, 387,086 um^2, 516 register-file macros | no negative slack | `make synth` (`synth-ntt`) |
 | multiplier, routed | setup +1,039.8 ps (WC) and +1,866.9 ps (BC), hold +3.0 ps (BC) and +29.4 ps (WC), 258,685 cells, 72,812 um^2 core at 53.2%, no router violation, every net routed | no negative setup or hold slack at WC or BC, no router violation, every net routed | `make pnr-bnt_mont_mul` |
 | lane, routed | setup +1,010.4 ps (WC) and +1,656.5 ps (BC), hold +0.18 ps (BC) and +13.2 ps (WC), 331,848 cells, 93,300 um^2 core at 53.4%, no router violation, every net routed | as above | `make pnr-bnt_lane` |
 | twiddle unit, routed | setup +767.8 ps (WC) and +1,484.7 ps (BC), hold +8.0 ps (BC) and +40.8 ps (WC), 318,658 cells, 135,332 um^2 core, no router violation, every net routed | as above | `make pnr-bnt_twiddle` |
 | read DMA, routed | setup +870.5 ps (WC) and +1,077.4 ps (BC), hold +14.7 ps (BC) and +22.2 ps (WC), 17,644 cells, no router violation, every net routed | as above | `make pnr-bnt_dma_rd` |
 | write DMA, routed | setup +857.8 ps (WC) and +1,061.2 ps (BC), hold +10.7 ps (BC) and +32.2 ps (WC), 18,751 cells, no router violation, every net routed | as above | `make pnr-bnt_dma_wr` |
 | reduced top level, routed | setup +368.4 ps (WC) and +783.3 ps (BC), hold +14.4 ps (BC) and +43.8 ps (WC), 206,559 cells, 112,525 um^2 core at 33.5%, no router violation, every net routed | as above | `make pnr-bnt_top` |
-| equivalence of routed netlists with their RTL | 6 of 6 blocks proved: multiplier (1,063 s on one thread), lane (394 s on one thread), twiddle unit (485 s), read DMA (6 s), write DMA (6 s), reduced top level (104 s, unknown RTL values as don't care) | every block proved | `make equiv`, for the multiplier, the lane, the twiddle unit and the reduced top level `make equiv-bnt_mont_mul`, `make equiv-bnt_lane`, `make equiv-bnt_twiddle` and `make equiv-bnt_top` |
-| gate-level cases, routed reduced top level, from X | 4 passed, 0 failed | all pass | `make gls` |
-| gate-level cases, synthesized reduced top level, from X | 4 passed, 0 failed | all pass | `make gls-synth` |
+| register block, command queue, sequencer and address generator, full build, routed | setup +96.1 to +838.0 ps (WC) and +887.0 to +1,101.3 ps (BC), hold +7.8 to +18.6 ps (BC) and +21.1 to +50.5 ps (WC), 4,528 to 50,719 cells, no router violation, every net routed (each block in the test plan) | as above | `make pnr-bnt_csr`, `pnr-bnt_cmd_queue`, `pnr-bnt_seq`, `pnr-bnt_agen` |
+| equivalence of routed netlists with their RTL | 10 of 10 blocks proved: multiplier (113 s), lane (106 s), twiddle unit (176 s), read DMA (4 s), write DMA (4 s), register block (2 s), command queue (3 s), sequencer (9 s), address generator (3 s), reduced top level (69 s); the write DMA, command queue, sequencer, address generator and reduced top level with unknown RTL values as don't care | every block proved | `make pnr` (`equiv`), or `make equiv-BLOCK` |
+| gate-level cases, routed reduced top level, from X | 4 passed, 0 failed | all pass | `make pnr` (`gls`) |
+| gate-level cases, synthesized reduced top level, from X | 4 passed, 0 failed | all pass | `make pnr` (`gls-synth`) |
 | line and branch coverage of the NTT engine's RTL | 99.3% lines (2,581 of 2,598), 98.7% branches (1,108 of 1,123) | at least 90% | `make coverage` (`coverage-ntt`) |
 | top-level cases | 150 passed, 0 failed in `make test`; 7 passed, 0 failed in `make test-release` | all pass | `make test`, `make test-release` |
 | deliberate test bugs of the NTT engine (90 rows of `mutants/table.csv`, rows 3, 71 and 98 having left with their lines as `mutants/left.csv` records, and 3 of `mutants/directed.csv`) | 84 killed (the three directed rows among them), 5 proved equivalent, 2 survived and waived, 2 unresolved and listed in `mutants/unresolved.csv` (rows 62 and 64, whose proofs are not decided) | every row killed or proved equivalent, at most two waived | `make mutants` |
 | proofs of both engines | 26 passed: 17 unbounded (the FIFO at depths 3, 4 and 16, six parts of the multiplier, the MSM scheduler at retry queues of 3, 4 and 8, the MSM reducer at four builds, the MSM loader's release order), 7 bounded at depths 8 to 36 (the MSM loader's lowest offender at 16, the command queue with failed status writes at 28), and cover searches for the reach of those two bounded proofs | every proof passes | `make formal` |
 | sequencer proof in slot order (`seq.owners`) | passed, bounded at depth 20, 203 s | passes | `make formal-long` |
-| time of `.ci/run` in a clean clone with an empty `HOME`, 8 cores, both engines | 27 min 37 s, passed | about half an hour | `.ci/run` |
+| time of `.ci/run` in a clean clone with an empty `HOME`, 8 cores, both engines | 30 min 7 s, passed, beside the last proofs and gate-level runs of `make pnr` (16 min 28 s on the tree before, beside one proof) | about half an hour | `.ci/run` |
 
 The MSM engine's figures below were measured on the RTL of this tree,
 except the rows marked (t). Those were measured on an earlier RTL of this
@@ -392,10 +405,11 @@ the 384-bit build.
 | MSM top-level cases at 384 bits on BLS12-381 | 7 passed, 0 failed (t); `bls_ci_n2` passed | all pass | `make test-msm-top-384`, `make test-msm-top-384-ci` |
 | MSM top level, 384 bits, register-file macros, slow corner, 3,125 ps, the multipliers as a timed block | worst setup slack +20.3 ps, total negative slack 0, 192 endpoints within 100 ps, all in the reducer's first-level chain pick; 349,072 cells and 448 macros (300 of 128x64, 62 of 64x64, 86 of 32x46) outside the multipliers, 6,313,264 cells and 1,086,633 um^2 with them | no negative slack | `make synth-msm` |
 | MSM reduced top level, routed | setup +289.0 ps (WC) and +754.2 ps (BC), hold +5.8 ps (BC) and +21.7 ps (WC), 561,306 cells, 252,856 um^2 core at 33.8%, no router violation, every net routed | no negative setup or hold slack at WC or BC, no router violation, every net routed | `make pnr-bnt_msm_top` |
-| MSM multiplier at 384 bits, routed | setup +1,452.7 ps (WC) and +1,735.4 ps (BC), hold -0.12 ps on one endpoint (BC, missed) and +23.8 ps (WC), 555,477 cells, 155,287 um^2 core at 53.5%, no router violation, every net routed | as above | `make pnr-bnt_mont_mul_384` |
-| MSM units, routed: register block, queue, controller, DMA, loader, scheduler, bucket RAM of 64 points, reducer | every target met: setup +210.5 to +1,512.2 ps (WC) and +808.6 to +1,858.5 ps (BC), hold +14.5 to +22.9 ps (BC) and +14.2 to +66.0 ps (WC), no router violation, every net routed (each block in the MSM test plan) | as above | `make pnr-BLOCK` |
-| equivalence of the MSM engine's routed netlists with their RTL | 10 of 10 proved: reduced top level (437 s) on its earlier layout (t), while its layout on the current RTL gave no answer within 1,941 s, a failure; multiplier (1,792 s), the units in 1 to 333 s; the reduced top level, controller, DMA and loader with unknown RTL values as don't care | every block proved | `make equiv-BLOCK` |
-| gate-level case of the MSM reduced top level, from X | synthesized netlist: 1 passed, 168 checks, every control output known at each of 3 exits from reset; routed netlist: 1 passed, 168 checks | all pass | `make gls-msm-synth`, `make gls-msm` |
+| MSM multiplier at 384 bits, routed | setup +1,461.6 ps (WC) and +1,742.7 ps (BC), hold +13.4 ps (BC) and +32.9 ps (WC), 588,964 cells, 155,287 um^2 core at 55.3%, no router violation, every net routed | as above | `make pnr-bnt_mont_mul_384` |
+| point adder's logic outside its multipliers, 384 bits, routed | setup +2.3 ps (WC) and +1,195.4 ps (BC), hold +11.7 ps (BC) and +38.9 ps (WC), 476,786 cells, 246,649 um^2 core at 22.3%, no router violation, every net routed | as above | `make pnr-bnt_msm_padd_steps` |
+| MSM units, routed: register block, queue, controller, DMA, loader, recoder, scheduler, bucket RAM of 64 points, reducer | every target met: setup +210.5 to +1,512.2 ps (WC) and +808.6 to +1,858.5 ps (BC), hold +14.5 to +22.9 ps (BC) and +14.2 to +66.0 ps (WC), no router violation, every net routed (each block in the MSM test plan) | as above | `make pnr-BLOCK` |
+| equivalence of the MSM engine's routed netlists with their RTL | 11 of 12 blocks proved: multiplier (955 s, beside `.ci/run`), the point adder's steps (142 s), the units in 1 to 24 s, the controller, DMA and loader with unknown RTL values as don't care; the reduced top level not proved, no answer after 2,643 s (see known issues), a failure | every block proved | `make pnr` (`equiv`), or `make equiv-BLOCK` |
+| gate-level case of the MSM reduced top level, from X | synthesized netlist: 1 passed, 168 checks, every control output known at each of 3 exits from reset; routed netlist: 1 passed, 168 checks | all pass | `make pnr` (`gls-msm-synth`, `gls-msm`) |
 | line and branch coverage of the MSM engine's RTL (`rtl/msm`) | 99.7% lines (1,190 of 1,194), 98.7% branches (521 of 528); every cover point bin hit except 5 known misses | at least 90% | `make coverage` (`coverage-msm`) |
 | deliberate test bugs of the MSM engine (50 rows of `mutants/table.csv`: 104 to 136 without 131, which does not build, and 144 to 163 without 147 and 156, whose lines are gone, and rows d4 and d5 of `mutants/directed.csv`) | 44 killed (row 104 by the scheduler's width lint alone, d4 and d5 among them), 6 proved equivalent (107, 122, 127, 130 and 149 at narrow parameters, 163 on the synthesized view), 2 survived and waived (152, 154) | every row killed or proved equivalent, at most two waived | `make mutants` |
 
@@ -527,19 +541,30 @@ long runs with their wall times in the test plan as well.
 - `make synth-msm` times the twelve 384-bit multipliers through a model
   of the multiplier's registered boundary, with the worst bit of each bus
   and a load of 1 fF a pin, and times the inside of the multiplier by its
-  own run. The recoder has no synthesis or layout target of its own.
-- The routed 384-bit multiplier misses hold by 0.12 ps on one endpoint at
-  the BC corner (`make pnr-bnt_mont_mul_384`). Its hold is repaired to a
-  margin of zero, as for the 256-bit multiplier, and a run with a margin
-  of 20 ps, which takes about an hour, was not made.
-- The MSM reduced top level's layout on the current RTL has not been
-  proved equal to its RTL: `make equiv-bnt_msm_top` gave no answer within
-  its budget (1,941 s), which fails the target. Its earlier layout, on the
-  RTL before the last timing changes (marked (t)), was proved.
-- Hold buffers make up most of the cells of the MSM units whose inputs go
+  own run.
+- The routed netlist of the MSM reduced top level is not proved equal to
+  its RTL, so `make equiv-bnt_msm_top`, and with it `make pnr`, fails.
+  In three runs on this layout, the last within `make pnr` alone on the
+  machine, the checker stopped without an answer after 2,617 to 2,686 s,
+  before its budget of 3,600 s. Each time it found no relation between the
+  registers and proposed naming the reset, which would prove equality only
+  from reset and was not done. One run reported 53,838 registers of the
+  routed netlist without a partner and 124,612 of the RTL's left unknown.
+  The checker's search takes about 16 GB, and in the first run, beside
+  other jobs, part of it was stopped when memory ran out. The same block's layout on the RTL before the last timing
+  changes (marked (t)) was proved in 437 s. The gate-level cases pass on
+  this routed netlist, and every other routed block is proved.
+- Hold buffers make up most of the cells of the units whose inputs go
   straight into registers or RAM write pins (the reducer has 20,695 cells
-  in synthesis and about 102,000 after layout), because their input delays
-  are timed from an ideal clock.
+  in synthesis and about 102,000 after layout, the point adder's steps
+  227,072 and about 477,000), because their input delays are timed from an
+  ideal clock. In the top level these paths come from registers on the
+  same clock tree.
+- The point adder's steps (`bnt_msm_padd_steps`) meet setup at WC by a few
+  picoseconds only, after setup repair to a margin of 150 ps. The worst
+  paths run from the product inputs through tens of hold buffers into the
+  adders' registers. With setup repaired to zero the block missed setup by
+  121 ps after routing.
 - The equivalence proofs of the MSM reduced top level, controller, DMA and
   loader take unknown RTL values as don't care. One source is the
   three-entry FIFO's read past its last entry, and the others were not
